@@ -1,0 +1,5 @@
+`verilator_config
+// The package serves every unit, so a lint run of one unit sees most of it unused
+lint_off -rule UNUSEDPARAM -file "*/rtl/pkg/bj_pkg.sv"
+// The assertion macros sample the reset in disable iff, which Verilator counts as a synchronous use
+lint_off -rule SYNCASYNCNET

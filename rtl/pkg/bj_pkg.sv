@@ -1,0 +1,397 @@
+// Shared parameters, types and records of the Bojnice-TSN switch core.
+//
+// Sizes default to the full product. A layout run at reduced size defines
+// BJ_REDUCED, which shrinks the memories but keeps every interface the same.
+
+package bj_pkg;
+
+  // Ports and streams
+  localparam int NUM_NET_PORTS = 8;
+  localparam int NUM_PORTS = 9;
+  localparam int MGMT_PORT = 8;
+  localparam int NUM_FAST_PORTS = 4;
+  localparam int PORT_W = 4;
+  localparam int NUM_SIDES = 2;
+  localparam int SIDE_EXP = 0;
+  localparam int SIDE_PRE = 1;
+  localparam int NUM_STREAMS = NUM_PORTS * NUM_SIDES;
+  localparam int STREAM_W = 5;
+  localparam int NUM_CLASSES = 8;
+  localparam int CLASS_W = 3;
+
+  // Stream interfaces
+  localparam int DATA_W = 128;
+  localparam int KEEP_W = DATA_W / 8;
+  localparam int MGMT_DATA_W = 64;
+  localparam int MGMT_KEEP_W = MGMT_DATA_W / 8;
+
+  // Frames
+  localparam int MIN_FRAME_OCTETS = 64;
+  localparam int MAX_FRAME_OCTETS = 9216;
+  localparam int PAD_OCTETS = 60;
+  localparam int LEN_W = 14;
+  localparam int HDR_OCTETS = 32;
+  localparam int HDR_BITS = HDR_OCTETS * 8;
+  localparam int HDR_LEN_W = 6;
+  localparam int TAG_W = 8;
+  localparam int VID_W = 12;
+  localparam int PCP_W = 3;
+  localparam int FID_W = 12;
+  localparam int MAC_W = 48;
+  localparam logic [15:0] TPID_CTAG = 16'h8100;
+  localparam logic [31:0] CRC_SEED = 32'hFFFF_FFFF;
+  localparam logic [31:0] CRC_RESIDUE = 32'hDEBB_20E3;
+
+  // Cells and banks
+  localparam int CELL_OCTETS = 64;
+  localparam int CELL_BITS = CELL_OCTETS * 8;
+  localparam int BEATS_PER_CELL = CELL_OCTETS / KEEP_W;
+  localparam int CELL_COUNT_W = 7;
+  localparam int NUM_BANKS = 8;
+  localparam int BANK_W = 3;
+`ifdef BJ_REDUCED
+  localparam int BANK_ROWS = 256;
+`else
+  localparam int BANK_ROWS = 2048;
+`endif
+  localparam int ROW_W = $clog2(BANK_ROWS);
+  localparam int NUM_CELLS = NUM_BANKS * BANK_ROWS;
+  localparam int CELL_W = ROW_W + BANK_W;
+  localparam int CELL_CNT_W = CELL_W + 1;
+  localparam int MAX_FRAME_CELLS = (MAX_FRAME_OCTETS + CELL_OCTETS - 1) / CELL_OCTETS;
+  localparam int FRAME_CELLS_W = 8;
+  localparam int READ_COUNT_W = 4;
+  localparam int PREALLOC_DEPTH = 4;
+
+  // Buffer manager timing
+  localparam int RD_LAT = 3;
+
+  // Commit and queues
+  localparam int COMMIT_DEPTH = 8;
+  localparam int COMMIT_CNT_W = 4;
+`ifdef BJ_REDUCED
+  localparam int NUM_DESC = 2048;
+`else
+  localparam int NUM_DESC = 16384;
+`endif
+  localparam int DESC_IDX_W = $clog2(NUM_DESC);
+  localparam int DESC_CNT_W = DESC_IDX_W + 1;
+  localparam int NUM_QUEUES = NUM_PORTS * NUM_CLASSES;
+  localparam int FANOUT_W = 4;
+
+  // Tables
+  localparam int VLAN_ENTRIES = 4096;
+  localparam int VLAN_IDX_W = 12;
+`ifdef BJ_REDUCED
+  localparam int FDB_SETS = 256;
+`else
+  localparam int FDB_SETS = 2048;
+`endif
+  localparam int FDB_SET_W = $clog2(FDB_SETS);
+  localparam int FDB_WAYS = 4;
+  localparam int FDB_WAY_W = 2;
+  localparam int MCAST_GROUPS = 512;
+  localparam int MCAST_IDX_W = 9;
+  localparam int FWD_LAT = 8;
+
+  // Time
+  localparam int SEC_W = 48;
+  localparam int NS_W = 32;
+  localparam int FRAC_W = 16;
+  localparam int TS_W = SEC_W + NS_W;
+  localparam logic [NS_W-1:0] NS_PER_SEC = 32'd1_000_000_000;
+
+  // Register access
+  localparam int AXIL_ADDR_W = 16;
+
+  // Initialization bound in cycles after reset
+  localparam int INIT_CYCLES_MAX = 16384;
+
+  // Enumerations
+  typedef enum logic [1:0] {
+    SPEED_1G  = 2'd0,
+    SPEED_2G5 = 2'd1,
+    SPEED_10G = 2'd2,
+    SPEED_25G = 2'd3
+  } bj_speed_e;
+
+  typedef enum logic [1:0] {
+    ACCEPT_ALL      = 2'd0,
+    ACCEPT_TAGGED   = 2'd1,
+    ACCEPT_UNTAGGED = 2'd2
+  } bj_accept_e;
+
+  typedef enum logic [1:0] {
+    EDIT_KEEP    = 2'd0,
+    EDIT_PUSH    = 2'd1,
+    EDIT_POP     = 2'd2,
+    EDIT_REWRITE = 2'd3
+  } bj_edit_e;
+
+  // Drop causes, one counter each
+  typedef enum logic [3:0] {
+    DROP_NONE        = 4'd0,
+    DROP_RX_ERROR    = 4'd1,
+    DROP_ADMISSION   = 4'd2,
+    DROP_COMMIT_FULL = 4'd3,
+    DROP_PORT_DOWN   = 4'd4,
+    DROP_VLAN        = 4'd5,
+    DROP_NO_DEST     = 4'd6,
+    DROP_STREAM_GATE = 4'd7,
+    DROP_MAX_SDU     = 4'd8,
+    DROP_METER       = 4'd9,
+    DROP_QUEUE       = 4'd10,
+    DROP_SHORT       = 4'd11
+  } bj_drop_e;
+  localparam int NUM_DROP_CAUSES = 12;
+
+  // Receive error causes carried in the end record
+  typedef enum logic [2:0] {
+    RXERR_NONE     = 3'd0,
+    RXERR_TUSER    = 3'd1,
+    RXERR_FCS      = 3'd2,
+    RXERR_RUNT     = 3'd3,
+    RXERR_OVERSIZE = 3'd4,
+    RXERR_TRUNC    = 3'd5
+  } bj_rxerr_e;
+
+  // Why a frame is sent to the management port
+  typedef enum logic [1:0] {
+    REASON_FORWARD = 2'd0,
+    REASON_FLOOD   = 2'd1,
+    REASON_TRAP    = 2'd2
+  } bj_reason_e;
+
+  // Table bus targets
+  typedef enum logic [2:0] {
+    TBL_VLAN  = 3'd0,
+    TBL_MCAST = 3'd1,
+    TBL_FDB   = 3'd2
+  } bj_tbl_e;
+
+  typedef enum logic [1:0] {
+    TBL_OP_READ   = 2'd0,
+    TBL_OP_WRITE  = 2'd1,
+    TBL_OP_DELETE = 2'd2
+  } bj_tbl_op_e;
+
+  // Basic types
+  typedef logic [STREAM_W-1:0] bj_stream_t;
+  typedef logic [CELL_W-1:0] bj_cell_t;
+  typedef logic [CLASS_W-1:0] bj_class_t;
+
+  // Time of day
+  typedef struct packed {
+    logic [SEC_W-1:0]  sec;
+    logic [NS_W-1:0]   ns;
+    logic [FRAC_W-1:0] frac;
+  } bj_time_t;
+
+  typedef logic [TS_W-1:0] bj_ts_t;
+
+  // Time counter control; set and step are one-cycle pulses
+  typedef struct packed {
+    logic [7:0]        incr_ns;
+    logic [FRAC_W-1:0] incr_frac;
+    logic              set;
+    bj_time_t          set_value;
+    logic              step;
+    logic              step_neg;
+    logic [SEC_W-1:0]  step_sec;
+    logic [NS_W-1:0]   step_ns;
+  } bj_time_ctl_t;
+
+  // One 128-bit beat of a MAC service interface
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    logic              err;
+  } bj_beat_t;
+
+  // Management port sidebands, valid with the first beat
+  typedef struct packed {
+    logic                     directed;
+    logic [NUM_NET_PORTS-1:0] dest;
+    bj_class_t                tclass;
+    logic                     ts_req;
+    logic [TAG_W-1:0]         ts_tag;
+  } bj_host_rx_sb_t;
+
+  typedef struct packed {
+    bj_ts_t            ts;
+    logic [PORT_W-1:0] port;
+    bj_class_t         tclass;
+    bj_reason_e        reason;
+  } bj_host_tx_sb_t;
+
+  // One cell row of a bank
+  typedef struct packed {
+    logic [CELL_BITS-1:0]    data;
+    bj_cell_t                next1;
+    bj_cell_t                next2;
+    logic [CELL_COUNT_W-1:0] count;
+    logic                    first;
+    logic                    last;
+    logic                    err;
+    bj_ts_t                  ts;
+  } bj_cell_row_t;
+
+  // Header record, sent at the second beat
+  typedef struct packed {
+    logic [HDR_BITS-1:0]  data;
+    logic [HDR_LEN_W-1:0] len;
+    bj_stream_t           stream;
+    logic [TAG_W-1:0]     tag;
+    bj_cell_t             head;
+    bj_class_t            aclass;
+    bj_host_rx_sb_t       host;
+  } bj_hdr_t;
+
+  // End-of-frame record
+  typedef struct packed {
+    logic [LEN_W-1:0]         len;
+    logic [FRAME_CELLS_W-1:0] cells;
+    bj_rxerr_e                err;
+    bj_cell_t                 cell0;
+    bj_cell_t                 cell1;
+    bj_cell_t                 cell2;
+    logic [TAG_W-1:0]         tag;
+  } bj_end_t;
+
+  // Forwarding result, one per header
+  typedef struct packed {
+    bj_stream_t                      stream;
+    logic [TAG_W-1:0]                tag;
+    logic [NUM_PORTS-1:0]            dest;
+    logic [NUM_PORTS-1:0][1:0]       edit;
+    logic [VID_W-1:0]                vid;
+    logic [PCP_W-1:0]                pcp;
+    bj_class_t                       qclass;
+    bj_class_t                       aclass;
+    bj_drop_e                        drop;
+    bj_reason_e                      reason;
+    logic                            cut;
+    logic                            ts_req;
+    logic [TAG_W-1:0]                ts_tag;
+  } bj_fwd_res_t;
+
+  // Queue descriptor, one per queued copy
+  typedef struct packed {
+    bj_cell_t                 head;
+    logic [LEN_W-1:0]         len;
+    logic [FRAME_CELLS_W-1:0] cells;
+    logic [FANOUT_W-1:0]      fanout;
+    bj_stream_t               stream;
+    logic [TAG_W-1:0]         tag;
+    bj_class_t                qclass;
+    bj_class_t                aclass;
+    bj_edit_e                 edit;
+    logic [VID_W-1:0]         vid;
+    logic [PCP_W-1:0]         pcp;
+    bj_reason_e               reason;
+    logic                     cut;
+    logic                     ts_req;
+    logic [TAG_W-1:0]         ts_tag;
+  } bj_desc_t;
+
+  // Enqueue request from commit; desc.edit and desc.fanout are set per copy
+  typedef struct packed {
+    bj_desc_t                  desc;
+    logic [NUM_PORTS-1:0]      dest;
+    logic [NUM_PORTS-1:0][1:0] edit;
+  } bj_enq_req_t;
+
+  // Cell write, from a receive context
+  typedef struct packed {
+    bj_cell_t     addr;
+    bj_cell_row_t row;
+    bj_class_t    aclass;
+  } bj_wr_req_t;
+
+  // Cell read, from a transmit side; the release fields credit admission
+  typedef struct packed {
+    bj_cell_t            addr;
+    logic [FANOUT_W-1:0] fanout;
+    bj_stream_t          stream;
+    bj_class_t           aclass;
+  } bj_rd_req_t;
+
+  // Frame discard, from commit
+  typedef struct packed {
+    bj_cell_t                 cell0;
+    bj_cell_t                 cell1;
+    bj_cell_t                 cell2;
+    logic [FRAME_CELLS_W-1:0] cells;
+    bj_stream_t               stream;
+    bj_class_t                aclass;
+  } bj_disc_req_t;
+
+  // Table bus from management
+  typedef struct packed {
+    bj_tbl_e    target;
+    bj_tbl_op_e op;
+    logic [15:0] index;
+    logic [95:0] wdata;
+  } bj_tbl_req_t;
+
+  typedef struct packed {
+    logic        err;
+    logic [95:0] rdata;
+  } bj_tbl_rsp_t;
+
+  // Per-port configuration
+  typedef struct packed {
+    logic                                enable;
+    bj_speed_e                           speed;
+    logic [NUM_CLASSES-1:0]              preempt;
+    logic [NUM_CLASSES-1:0][CLASS_W-1:0] prio_map;
+    logic [PCP_W-1:0]                    default_pcp;
+    logic [VID_W-1:0]                    pvid;
+    bj_accept_e                          accept;
+    logic                                ingress_filter;
+    logic                                sw_hold;
+    logic [CELL_CNT_W-1:0]               adm_threshold;
+  } bj_port_cfg_t;
+
+  // Switch-wide configuration from the register file
+  typedef struct packed {
+    bj_port_cfg_t [NUM_PORTS-1:0]           port;
+    logic [CELL_CNT_W-1:0]                  reserve_exp;
+    logic [CELL_CNT_W-1:0]                  reserve_pre;
+    logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_threshold;
+    logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] queue_cell_threshold;
+    logic [NUM_CLASSES-1:0][DESC_CNT_W-1:0] queue_frame_threshold;
+  } bj_cfg_t;
+
+  // Receive statistics, one pulse per frame outcome of a context
+  typedef struct packed {
+    logic frame;
+    logic drop_admission;
+    logic drop_commit_full;
+    logic drop_port_down;
+    logic drop_short;
+    logic err_tuser;
+    logic err_fcs;
+    logic err_runt;
+    logic err_oversize;
+    logic err_trunc;
+  } bj_rx_stat_t;
+
+  // Commit statistics, one outcome per cycle at most
+  typedef struct packed {
+    logic     valid;
+    logic     enqueued;
+    bj_drop_e drop;
+  } bj_commit_stat_t;
+
+  // Stream index helpers
+  function automatic bj_stream_t stream_of(input int port, input int side);
+    return bj_stream_t'(port * NUM_SIDES + side);
+  endfunction
+
+  function automatic logic [PORT_W-1:0] port_of(input bj_stream_t stream);
+    return PORT_W'(stream >> 1);
+  endfunction
+
+endpackage
