@@ -1,0 +1,187 @@
+Receive adapter
+===============
+
+Each port has one ``bj_rx_adapter`` with two receive contexts
+(``bj_rx_context``), side 0 for express frames and side 1 for preemptable
+ones. The contexts share nothing but the port configuration and the time, so a
+preemptable frame that the MAC merge suspends simply waits mid-frame while any
+number of express frames pass on the other context. Stream numbers are
+``2 * PORT + side``. Port 8 gets its beats from ``bj_rx_gearbox``.
+
+Operation
+---------
+
+A context takes one 128-bit beat per cycle and collects four beats into a
+64-octet cell. We keep two cell buffers: while one waits for its bank write,
+the next cell fills the other. A buffer goes through these states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - ``BUF_FREE``
+     - Being filled, or empty
+   * - ``BUF_CHECK``
+     - Holds a frame's last cell while its FCS check runs (two cycles)
+   * - ``BUF_TAIL``
+     - Holds the last cell of a cut frame until the rest of the frame has
+       been thrown away
+   * - ``BUF_WRITE``
+     - Write request offered on ``wr_valid_o``
+
+Writes leave in the order the cells were closed. The context always owns the
+cell it is filling and, when it closes a cell that is not the last, the two
+cells after it, which go into the row as ``next1`` and ``next2``. Cells are
+popped from ``alloc_*`` whenever fewer than three are held. The cells left
+over at the end of a frame start the next one, so the head cell is known at
+the first beat.
+
+The first beat is stamped with ``{time_i.sec, time_i.ns}``, which goes into
+the head row. Rows of later cells carry a zero timestamp. The first beat also
+gives the class. It is ``cfg_i.prio_map[pcp]``, where ``pcp`` comes from the
+C-tag when octets 12 and 13 are 0x81 0x00, else from ``cfg_i.default_pcp``.
+On port 8 a frame with ``rx_host_i.directed`` set takes
+``rx_host_i.tclass`` instead.
+
+The header record is pushed into a four-entry FIFO when the second beat is
+accepted. It holds the first 32 octets, or ``len`` octets when the frame ends
+on its second beat, and the octets past ``len`` are zero. Its tag counts
+headers per context (modulo 256). The host sideband is zero except on port 8.
+
+The CRC loop runs one beat per cycle over full beats only, as one XOR tree per
+CRC bit. The last beat, which may be partial, is checked outside the loop in a
+two-stage pipeline of eight octets per stage. The last cell's write is
+offered once the check is done, so its row carries the final ``err`` flag. The
+end record and the error statistic follow one cycle after the grant of the
+frame's last cell, which also means every earlier cell write was granted.
+
+End record
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``len``
+     - Octets stored in the cells, FCS included (at most 9,216)
+   * - ``cells``
+     - Cells written for the frame
+   * - ``err``
+     - Error cause, see below
+   * - ``cell0`` to ``cell2``
+     - First three cell addresses. ``cell1`` and ``cell2`` are only meaningful
+       when the frame has that many cells
+   * - ``tag``
+     - Same as the header
+
+When several errors apply, the first of these is reported: ``RXERR_TUSER``
+(``err`` on the last beat), ``RXERR_OVERSIZE``, ``RXERR_TRUNC``,
+``RXERR_RUNT`` (fewer than 64 octets) and ``RXERR_FCS``. The ``err`` bit of
+beats other than the last is ignored. A frame of 9,216 octets is not
+oversize. A longer one is cut when its 144th cell closes, and that cell is
+written flagged last and err.
+
+Drops at the first beat
+-----------------------
+
+A frame dropped at its first beat writes no cell and sends no header, and its
+other beats are accepted and thrown away. The first cause that applies is
+counted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Cause
+     - Statistic
+   * - 1
+     - ``cfg_i.enable`` low
+     - ``drop_port_down``
+   * - 2
+     - The frame ends on its first beat (16 octets or fewer)
+     - ``drop_short``
+   * - 3
+     - ``COMMIT_DEPTH`` headers sent and not yet retired
+     - ``drop_commit_full``
+   * - 4
+     - ``adm_ok_i[class]`` low, or no cell held while ``alloc_dry_i`` is high
+     - ``drop_admission``
+
+Pool dry
+--------
+
+When a cell that is not the last closes and the context holds fewer than
+three cells, it needs another one. With ``alloc_dry_i`` high it cuts the
+frame: the closing cell is written last and err, the rest of the frame is
+thrown away and the end record says ``RXERR_TRUNC``. With ``alloc_dry_i`` low
+it waits for the cell with ``tready`` low. The write of a cut frame's last
+cell is held until the frame's last beat has been seen, because a ``tuser``
+error there still takes priority.
+
+Ready and waits
+---------------
+
+``rx_ready_o`` never depends on ``rx_valid_i`` or the beat. It is low in reset,
+before ``init_done_i``, and in these waits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wait
+     - Condition
+     - Longest
+   * - Bank write
+     - The buffer to fill next still holds a cell
+     - W + 1 cycles
+   * - Cell
+     - A cell closes with fewer than three cells held and the pool not dry,
+       or a frame starts with none held
+     - Until ``alloc_valid_i``
+   * - Header
+     - Second beat with the header FIFO full
+     - Until ``hdr_ready_i``
+
+W is the longest time a write request waits for its bank, counted as the
+cycles with ``wr_valid_o`` high and ``wr_ready_i`` low. A buffer is busy from
+the cycle its cell closes until the cycle after its grant. That is W + 1
+cycles for a cell that is not the last and W + 3 for a last cell, because of
+the FCS check. Meanwhile the other buffer takes the following beats, and
+``tready`` drops only when it is full as well. The longest wait is W + 1
+cycles. It happens when a frame that ends on its second beat follows another
+frame's last cell, so the next first beat waits for that last cell's grant.
+Back-to-back frames of 64 octets at one beat per cycle lose no cycle as long
+as W is at most 1, and full cells inside a frame lose none while W is at
+most 3. Two frames in a row that each end on their second beat cost one cycle
+even with W = 0, which only runts of 17 to 32 octets can do.
+
+While a frame is dropped or cut, ``rx_ready_o`` stays high until its last
+beat.
+
+Management port gearbox
+-----------------------
+
+``bj_rx_gearbox`` packs pairs of 64-bit beats into one 128-bit beat, the first
+64-bit beat in the low half. A last beat in the low half gives a 128-bit last
+beat with ``keep`` only in the low half. The beat's ``err`` is the OR of the
+``tuser`` bits of its halves. At a frame's first beat the gearbox picks the
+side ``cfg_i.preempt[mgmt_sb_i.tclass]`` and presents the sideband captured
+there with every beat of the frame on ``rx_host_o`` of that side. It holds
+one output beat and carries one frame at a time.
+
+Verification
+------------
+
+``dv/unit/rx/tb_rx_adapter.sv`` drives both contexts of port 0 with behavioral
+models of the allocator, the bank writes, the header sink and the retire
+source, and checks every row, header, end record and statistic against a
+model of the rules above. It covers frames of 17 to 300 octets, 1,518, 9,216,
+9,217, 9,300 and 9,400 octets, ``tuser``, bad FCS, runts, short frames, every
+drop cause, two truncations, a suspended preemptable frame with express
+frames passing, and a reset in the middle of a frame on both sides, whose
+tails must come out as FCS errors. With ideal sinks and frames of three beats
+or more it requires ``tready`` high on every cycle. The gearbox is checked on
+its own with frames of 1 to 80 octets, and a second gearbox feeds a port 8
+adapter to check the sideband, the directed class and the stream numbers in
+its headers.

@@ -1,0 +1,1046 @@
+// Unit test of the management unit and its time counter
+
+`timescale 1ns / 1ps
+
+module tb_mgmt;
+  import bj_pkg::*;
+
+  localparam int WatchdogCycles = 200_000;
+  localparam logic [1:0] Okay = 2'b00;
+  localparam logic [1:0] SlvErr = 2'b10;
+  localparam longint NsPerSec = 64'd1_000_000_000;
+  localparam longint SecMask = (64'd1 << SEC_W) - 1;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic init_done = 1'b0;
+  longint cyc = 0;
+  int checks = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cyc = cyc + 1;
+    if (cyc > WatchdogCycles) $fatal(1, "watchdog: run did not end");
+  end
+
+  // DUT signals
+  logic [AXIL_ADDR_W-1:0] awaddr = '0;
+  logic awvalid = 1'b0;
+  logic awready;
+  logic [31:0] wdata = '0;
+  logic [3:0] wstrb = '0;
+  logic wvalid = 1'b0;
+  logic wready;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready = 1'b0;
+  logic [AXIL_ADDR_W-1:0] araddr = '0;
+  logic arvalid = 1'b0;
+  logic arready;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic rvalid;
+  logic rready = 1'b0;
+  logic irq;
+  bj_cfg_t cfg;
+  logic tbl_valid;
+  logic tbl_ready = 1'b0;
+  bj_tbl_req_t tbl_req;
+  logic tbl_rsp_valid = 1'b0;
+  bj_tbl_rsp_t tbl_rsp = '0;
+  bj_time_ctl_t time_ctl;
+  bj_time_t time_now;
+  bj_rx_stat_t [NUM_STREAMS-1:0] rx_stat = '0;
+  logic [NUM_STREAMS-1:0] tx_frame = '0;
+  bj_commit_stat_t commit_stat = '0;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_drop = '0;
+  logic [CELL_CNT_W-1:0] free_cells = '0;
+  logic [DESC_CNT_W-1:0] free_desc = '0;
+  logic [NUM_STREAMS-1:0][CELL_CNT_W-1:0] ctx_used = '0;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_used = '0;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][DESC_CNT_W-1:0] queue_frames = '0;
+
+  bj_mgmt dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .init_done_i     (init_done),
+      .s_axil_awaddr_i (awaddr),
+      .s_axil_awvalid_i(awvalid),
+      .s_axil_awready_o(awready),
+      .s_axil_wdata_i  (wdata),
+      .s_axil_wstrb_i  (wstrb),
+      .s_axil_wvalid_i (wvalid),
+      .s_axil_wready_o (wready),
+      .s_axil_bresp_o  (bresp),
+      .s_axil_bvalid_o (bvalid),
+      .s_axil_bready_i (bready),
+      .s_axil_araddr_i (araddr),
+      .s_axil_arvalid_i(arvalid),
+      .s_axil_arready_o(arready),
+      .s_axil_rdata_o  (rdata),
+      .s_axil_rresp_o  (rresp),
+      .s_axil_rvalid_o (rvalid),
+      .s_axil_rready_i (rready),
+      .irq_o           (irq),
+      .cfg_o           (cfg),
+      .tbl_valid_o     (tbl_valid),
+      .tbl_ready_i     (tbl_ready),
+      .tbl_req_o       (tbl_req),
+      .tbl_rsp_valid_i (tbl_rsp_valid),
+      .tbl_rsp_i       (tbl_rsp),
+      .time_ctl_o      (time_ctl),
+      .time_i          (time_now),
+      .rx_stat_i       (rx_stat),
+      .tx_frame_i      (tx_frame),
+      .commit_stat_i   (commit_stat),
+      .tail_drop_i     (tail_drop),
+      .free_cells_i    (free_cells),
+      .free_desc_i     (free_desc),
+      .ctx_used_i      (ctx_used),
+      .class_used_i    (class_used),
+      .queue_frames_i  (queue_frames)
+  );
+
+  bj_time_gate u_time (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .ctl_i (time_ctl),
+      .time_o(time_now)
+  );
+
+  // Per-cycle history, sampled mid-cycle; index k is the cycle after posedge k
+  bj_time_t time_hist[longint];
+  bj_cfg_t  cfg_hist [longint];
+
+  always @(negedge clk) begin
+    time_hist[cyc] = time_now;
+    cfg_hist[cyc]  = cfg;
+  end
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) $fatal(1, "cycle %0d: %s", cyc, what);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // AXI4-Lite master. Signals change at the falling edge, and a handshake is
+  // judged from valid and ready just after that edge.
+
+  task automatic axi_write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           input int aw_delay, input int w_delay, input int b_delay,
+                           output logic [1:0] resp, output longint hs_cycle,
+                           output longint b_cycle);
+    bit aw_done = 0;
+    bit w_done = 0;
+    bit aw_now;
+    bit w_now;
+    int b_wait = b_delay;
+    @(negedge clk);
+    while (!(aw_done && w_done)) begin
+      if (!aw_done && aw_delay == 0) begin
+        awvalid = 1'b1;
+        awaddr  = addr;
+      end else if (!aw_done) begin
+        aw_delay--;
+      end
+      if (!w_done && w_delay == 0) begin
+        wvalid = 1'b1;
+        wdata  = data;
+        wstrb  = strb;
+      end else if (!w_done) begin
+        w_delay--;
+      end
+      #1;
+      aw_now = awvalid && awready;
+      w_now  = wvalid && wready;
+      @(negedge clk);
+      if (aw_now) begin
+        aw_done  = 1;
+        awvalid  = 1'b0;
+        awaddr   = 16'($urandom);
+        hs_cycle = cyc;
+      end
+      if (w_now) begin
+        w_done = 1;
+        wvalid = 1'b0;
+        wdata = $urandom;
+        wstrb = 4'($urandom);
+        hs_cycle = cyc;
+      end
+    end
+    forever begin
+      bready = b_wait == 0;
+      #1;
+      if (bvalid && bready) begin
+        resp = bresp;
+        @(negedge clk);
+        b_cycle = cyc;
+        bready  = 1'b0;
+        break;
+      end
+      if (b_wait > 0) b_wait--;
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic axi_read(input logic [15:0] addr, input int ar_delay, input int r_delay,
+                          output logic [31:0] data, output logic [1:0] resp,
+                          output longint hs_cycle);
+    int r_wait = r_delay;
+    @(negedge clk);
+    repeat (ar_delay) @(negedge clk);
+    arvalid = 1'b1;
+    araddr  = addr;
+    forever begin
+      #1;
+      if (arready) break;
+      @(negedge clk);
+    end
+    @(negedge clk);
+    hs_cycle = cyc;
+    arvalid  = 1'b0;
+    araddr   = 16'($urandom);
+    forever begin
+      rready = r_wait == 0;
+      #1;
+      if (rvalid && rready) begin
+        data = rdata;
+        resp = rresp;
+        @(negedge clk);
+        rready = 1'b0;
+        break;
+      end
+      if (r_wait > 0) r_wait--;
+      @(negedge clk);
+    end
+  endtask
+
+  // Shorthands with random channel timing
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                    output logic [1:0] resp);
+    longint hs;
+    longint bc;
+    axi_write(addr, data, strb, $urandom_range(0, 2), $urandom_range(0, 2), $urandom_range(0, 2),
+              resp, hs, bc);
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    longint hs;
+    axi_read(addr, $urandom_range(0, 1), $urandom_range(0, 2), data, resp, hs);
+  endtask
+
+  function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strb);
+    logic [31:0] result;
+    for (int b = 0; b < 4; b++) result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    return result;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register map from the C header
+
+  typedef struct {
+    string name;
+    logic [15:0] addr;
+    logic [31:0] reset;
+    string access;
+    logic [31:0] mask;
+  } reg_info_t;
+
+  reg_info_t regs[$];
+  int reg_of_addr[logic [15:0]];
+  logic [15:0] addr_of[string];
+  logic [31:0] model[logic [15:0]];
+
+  task automatic load_header();
+    string dir;
+    string cmd;
+    string file;
+    int fd;
+    int n;
+    int status;
+    reg_info_t r;
+    if (!$value$plusargs("dump_dir=%s", dir)) dir = "build/unit/tb_mgmt";
+`ifdef BJ_REDUCED
+    cmd = $sformatf(
+        "mkdir -p %s && cc -DBJ_REDUCED -o %s/regs_dump sw/regs_dump.c && %s/regs_dump > %s/regs_dump.txt",
+        dir,
+        dir,
+        dir,
+        dir
+    );
+`else
+    cmd = $sformatf(
+        "mkdir -p %s && cc -o %s/regs_dump sw/regs_dump.c && %s/regs_dump > %s/regs_dump.txt",
+        dir,
+        dir,
+        dir,
+        dir
+    );
+`endif
+    status = $system(cmd);
+    if (status != 0) $fatal(1, "building or running sw/regs_dump.c failed: %s", cmd);
+    file = {dir, "/regs_dump.txt"};
+    fd   = $fopen(file, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", file);
+    while (!$feof(
+        fd
+    )) begin
+      n = $fscanf(fd, "%s %h %h %s %h\n", r.name, r.addr, r.reset, r.access, r.mask);
+      if (n != 5) break;
+      if (reg_of_addr.exists(r.addr)) $fatal(1, "header maps 0x%04h twice", r.addr);
+      reg_of_addr[r.addr] = regs.size();
+      addr_of[r.name] = r.addr;
+      regs.push_back(r);
+      model[r.addr] = r.reset;
+    end
+    $fclose(fd);
+    if (regs.size() < 400) $fatal(1, "only %0d registers in %s", regs.size(), file);
+    $display("header: %0d registers", regs.size());
+  endtask
+
+  function automatic logic [15:0] at(input string name);
+    if (!addr_of.exists(name)) $fatal(1, "register %s not in the header", name);
+    return addr_of[name];
+  endfunction
+
+  // Status values follow the inputs
+  function automatic logic [31:0] live_value(input logic [15:0] addr);
+    int p;
+    int k;
+    if (addr == at("FREE_CELLS")) return 32'(free_cells);
+    if (addr == at("FREE_DESC")) return 32'(free_desc);
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (addr == at($sformatf("CTX_USED_%0d", s))) return 32'(ctx_used[s]);
+    end
+    p = (int'(addr) - 'h1000) / 'h100;
+    k = (int'(addr) & 'hFF);
+    if (p >= 0 && p < NUM_PORTS && k >= 'h20 && k < 'h40) return 32'(class_used[p][(k-'h20)/4]);
+    if (p >= 0 && p < NUM_PORTS && k >= 'h40 && k < 'h60) return 32'(queue_frames[p][(k-'h40)/4]);
+    $fatal(1, "no status input behind 0x%04h", addr);
+    return '0;
+  endfunction
+
+  function automatic logic [31:0] expected_read(input reg_info_t r);
+    if (r.access == "LIVE") return live_value(r.addr);
+    if (r.access == "WO") return '0;
+    return model[r.addr];
+  endfunction
+
+  task automatic check_read(input reg_info_t r);
+    logic [31:0] data;
+    logic [ 1:0] resp;
+    rd(r.addr, data, resp);
+    check(resp == Okay, $sformatf("%s: read response %0d", r.name, resp));
+    check(data == expected_read(r), $sformatf(
+          "%s (0x%04h): read 0x%08h, expected 0x%08h", r.name, r.addr, data, expected_read(r)));
+    // TBL_CMD also shows its read-only BUSY and ERR bits
+    if (r.name != "TBL_CMD")
+      check((data & ~r.mask) == 0, $sformatf(
+            "%s: bits outside 0x%08h set in 0x%08h", r.name, r.mask, data));
+  endtask
+
+  // Expected response of a write to a register and the model update
+  function automatic logic [1:0] model_write(input reg_info_t r, input logic [31:0] data,
+                                             input logic [3:0] strb);
+    logic [31:0] merged;
+    int p;
+    if (r.access == "RO" || r.access == "LIVE") return SlvErr;
+    if (r.access == "WO") return Okay;
+    merged = merge(model[r.addr], data, strb);
+    if (r.access == "W1C") begin
+      model[r.addr] = model[r.addr] & ~(merge('0, data, strb) & r.mask);
+      return Okay;
+    end
+    if ((r.name == "TIME_SET_NS" || r.name == "TIME_STEP_NS") && merged >= NsPerSec) return SlvErr;
+    if (r.name.substr(
+            0, 3
+        ) == "PORT" && r.name.substr(
+            r.name.len() - 5, r.name.len() - 1
+        ) == "_CTRL") begin
+      p = r.name.substr(4, 4).atoi();
+      if (p >= NUM_FAST_PORTS && merged[2:1] == 2'd3) return SlvErr;
+    end
+    model[r.addr] = merged & r.mask;
+    return Okay;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Table bus responder with random ready and latency
+
+  int rsp_lat_min = 0;
+  int rsp_lat_max = 6;
+  int ready_pct = 60;
+  bit tbl_outstanding = 0;
+  int rsp_countdown = -1;
+  bj_tbl_rsp_t pending_rsp;
+  bj_tbl_req_t expected_req[$];
+  int requests = 0;
+  int responses = 0;
+  longint rsp_cycle = 0;
+  bj_tbl_rsp_t last_rsp;
+
+  function automatic bj_tbl_rsp_t table_answer(input bj_tbl_req_t req);
+    bj_tbl_rsp_t rsp;
+    rsp.rdata = {
+      req.wdata[31:0] ^ 32'h5A5A_0F0F,
+      req.wdata[95:64] + 32'(req.index),
+      req.wdata[63:32] ^ {27'(req.index), req.target, req.op}
+    };
+    rsp.err = 1'($urandom_range(0, 3) == 0);
+    return rsp;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      tbl_ready = 1'b0;
+      tbl_rsp_valid = 1'b0;
+      tbl_outstanding = 0;
+      rsp_countdown = -1;
+    end else begin
+      tbl_rsp_valid = 1'b0;
+      tbl_rsp = {1'($urandom), $urandom, $urandom, $urandom};
+      if (rsp_countdown > 0) rsp_countdown--;
+      if (rsp_countdown == 0) begin
+        tbl_rsp_valid = 1'b1;
+        tbl_rsp = pending_rsp;
+        rsp_countdown = -1;
+        tbl_outstanding = 0;
+        rsp_cycle = cyc + 1;
+        last_rsp = pending_rsp;
+        responses++;
+      end
+      tbl_ready = $urandom_range(0, 99) < ready_pct;
+      if (tbl_valid && !init_done) $fatal(1, "table request before init_done");
+      if (tbl_valid && tbl_ready) begin
+        if (tbl_outstanding) $fatal(1, "second table request while one is open");
+        if (expected_req.size() == 0) $fatal(1, "unexpected table request %p", tbl_req);
+        checks++;
+        if (tbl_req != expected_req[0]) begin
+          $fatal(1, "table request %p, expected %p", tbl_req, expected_req[0]);
+        end
+        void'(expected_req.pop_front());
+        requests++;
+        pending_rsp = table_answer(tbl_req);
+        tbl_outstanding = 1;
+        rsp_countdown = $urandom_range(rsp_lat_min, rsp_lat_max);
+        if (rsp_countdown == 0) begin
+          tbl_rsp_valid = 1'b1;
+          tbl_rsp = pending_rsp;
+          rsp_countdown = -1;
+          tbl_outstanding = 0;
+          rsp_cycle = cyc + 1;
+          last_rsp = pending_rsp;
+          responses++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tests
+
+  // Access in the first cycle after reset
+  task automatic first_cycle_access();
+    logic [ 1:0] resp;
+    logic [31:0] data;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n   = 1'b1;
+    awvalid = 1'b1;
+    awaddr  = at("IRQ_ENABLE");
+    wvalid  = 1'b1;
+    wdata   = 32'h3;
+    wstrb   = 4'hF;
+    arvalid = 1'b1;
+    araddr  = at("ID");
+    #1;
+    check(awready && wready && arready, "not ready in the first cycle after reset");
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    bready  = 1'b1;
+    rready  = 1'b1;
+    #1;
+    check(bvalid && bresp == Okay, "first write not answered at once");
+    check(rvalid && rresp == Okay && rdata == 32'h424A_5453, "first read not answered at once");
+    @(negedge clk);
+    bready = 1'b0;
+    rready = 1'b0;
+    model[at("IRQ_ENABLE")] = 32'h3;
+    rd(at("IRQ_ENABLE"), data, resp);
+    check(data == 32'h3 && resp == Okay, "first write lost");
+  endtask
+
+  // Reset value and access type of every register in the header
+  task automatic register_pass();
+    logic [31:0] data;
+    logic [ 3:0] strb;
+    logic [ 1:0] resp;
+    logic [ 1:0] expected;
+    foreach (regs[i]) begin
+      check_read(regs[i]);
+    end
+    foreach (regs[i]) begin
+      reg_info_t r = regs[i];
+      if (r.name == "TBL_CMD") continue;
+      data = $urandom;
+      strb = 4'($urandom);
+      if (r.access == "WO") data = '0;
+      if ($urandom_range(0, 3) == 0) strb = 4'hF;
+      if ((r.name == "TIME_SET_NS" || r.name == "TIME_STEP_NS") && $urandom_range(0, 1) == 0)
+        data = $urandom_range(0, 999_999_999);
+      expected = model_write(r, data, strb);
+      wr(r.addr, data, strb, resp);
+      check(resp == expected, $sformatf(
+            "%s: write 0x%08h strobe %b got response %0d, expected %0d",
+            r.name,
+            data,
+            strb,
+            resp,
+            expected
+            ));
+      check_read(r);
+    end
+  endtask
+
+  task automatic unmapped_pass();
+    logic [31:0] data;
+    logic [1:0] resp;
+    logic [15:0] addr;
+    logic [15:0] fixed[$] = '{
+        16'h0014,
+        16'h001C,
+        16'h0030,
+        16'h003C,
+        16'h00A0 + 16'(4 * NUM_STREAMS),
+        16'h00FC,
+        16'h0100 + 16'(4 * NUM_DROP_CAUSES),
+        16'h01FC,
+        16'h0234,
+        16'h0308,
+        16'h030C,
+        16'h031C,
+        16'h032C,
+        16'h1014,
+        16'h101C,
+        16'h10B4,
+        16'h10FC,
+        16'h1000 + 16'(NUM_PORTS * 'h100),
+        16'h2000,
+        16'hFFFC
+    };
+    for (int i = 0; i < 300; i++) begin
+      if (i < fixed.size()) addr = fixed[i];
+      else addr = {$urandom_range(0, 1) == 0 ? 4'h1 : 4'($urandom), 10'($urandom), 2'b00};
+      if (reg_of_addr.exists(addr)) continue;
+      rd(addr, data, resp);
+      check(resp == SlvErr && data == 0, $sformatf(
+            "unmapped read 0x%04h gave %0d 0x%08h", addr, resp, data));
+      wr(addr, $urandom, 4'hF, resp);
+      check(resp == SlvErr, $sformatf("unmapped write 0x%04h gave %0d", addr, resp));
+    end
+  endtask
+
+  task automatic final_pass();
+    foreach (regs[i]) check_read(regs[i]);
+  endtask
+
+  // Refused writes keep the old value whole
+  task automatic refusal_cases();
+    logic [ 1:0] resp;
+    logic [31:0] data;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      reg_info_t r = regs[reg_of_addr[at($sformatf("PORT%0d_CTRL", p))]];
+      data = 32'h0000_0107;
+      wr(r.addr, data, 4'hF, resp);
+      check(resp == (p < NUM_FAST_PORTS ? Okay : SlvErr), $sformatf("SPEED 3 on port %0d", p));
+      void'(model_write(r, data, 4'hF));
+      check_read(r);
+      data = 32'h0000_0005;
+      wr(r.addr, data, 4'hF, resp);
+      check(resp == Okay, $sformatf("SPEED 2 on port %0d refused", p));
+      void'(model_write(r, data, 4'hF));
+      data = 32'h0000_0006;
+      wr(r.addr, data, 4'h2, resp);
+      check(resp == Okay, "write with SPEED outside its strobe refused");
+      void'(model_write(r, data, 4'h2));
+      check_read(r);
+    end
+    foreach (regs[i]) begin
+      reg_info_t r = regs[i];
+      if (r.name != "TIME_SET_NS" && r.name != "TIME_STEP_NS") continue;
+      wr(r.addr, 32'd999_999_999, 4'hF, resp);
+      check(resp == Okay, {r.name, " refused 999999999"});
+      void'(model_write(r, 32'd999_999_999, 4'hF));
+      wr(r.addr, 32'd1_000_000_000, 4'hF, resp);
+      check(resp == SlvErr, {r.name, " took 1000000000"});
+      wr(r.addr, 32'hFFFF_FFFF, 4'hF, resp);
+      check(resp == SlvErr, {r.name, " took 0xFFFFFFFF"});
+      wr(r.addr, 32'h0000_0000, 4'h1, resp);
+      check(resp == Okay, {r.name, " refused a low byte write"});
+      void'(model_write(r, 32'h0, 4'h1));
+      wr(r.addr, 32'h4000_0000, 4'h8, resp);
+      check(resp == SlvErr, {r.name, " took a high byte beyond 1e9"});
+      check_read(r);
+    end
+  endtask
+
+  // A write shows in cfg_o in the cycle after its handshake
+  task automatic cfg_timing();
+    logic [1:0] resp;
+    longint hs;
+    longint bc;
+    for (int n = 0; n < 20; n++) begin
+      int p = $urandom_range(0, NUM_PORTS - 1);
+      logic [7:0] value = 8'($urandom);
+      logic [7:0] old = model[at($sformatf("PORT%0d_PREEMPT", p))][7:0];
+      if (value == old) value = ~old;
+      axi_write(at($sformatf("PORT%0d_PREEMPT", p)), 32'(value), 4'hF, $urandom_range(0, 3),
+                $urandom_range(0, 3), $urandom_range(0, 3), resp, hs, bc);
+      model[at($sformatf("PORT%0d_PREEMPT", p))] = 32'(value);
+      check(resp == Okay, "PORT_PREEMPT write refused");
+      check(cfg_hist[hs-1].port[p].preempt == old, "cfg_o changed before the write handshake");
+      check(cfg_hist[hs].port[p].preempt == value,
+            "cfg_o not updated in the cycle after the write");
+    end
+  endtask
+
+  task automatic check_cfg();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [31:0] ctrl = model[at($sformatf("PORT%0d_CTRL", p))];
+      logic [31:0] vlan = model[at($sformatf("PORT%0d_VLAN", p))];
+      check(
+          cfg.port[p].enable == ctrl[0] && cfg.port[p].speed == bj_speed_e'(ctrl[2:1]) &&
+            cfg.port[p].ingress_filter == ctrl[3] && cfg.port[p].accept == bj_accept_e'(ctrl[5:4])
+            && cfg.port[p].sw_hold == ctrl[8],
+          $sformatf("cfg port %0d control fields", p));
+      check(cfg.port[p].preempt == model[at($sformatf("PORT%0d_PREEMPT", p))][7:0], "cfg preempt");
+      check(cfg.port[p].prio_map == model[at($sformatf("PORT%0d_PRIO_MAP", p))][23:0],
+            "cfg prio_map");
+      check(cfg.port[p].pvid == vlan[11:0] && cfg.port[p].default_pcp == vlan[14:12], "cfg pvid");
+      check(32'(cfg.port[p].adm_threshold) == model[at($sformatf("PORT%0d_ADM_THRESHOLD", p))],
+            "cfg adm_threshold");
+    end
+    check(32'(cfg.reserve_exp) == model[at("ADM_RESERVE_EXP")], "cfg reserve_exp");
+    check(32'(cfg.reserve_pre) == model[at("ADM_RESERVE_PRE")], "cfg reserve_pre");
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      check(32'(cfg.class_threshold[c]) == model[at($sformatf("CLASS_THRESHOLD_%0d", c))],
+            "cfg class_threshold");
+      check(32'(cfg.queue_cell_threshold[c]) == model[at($sformatf("QUEUE_CELL_THRESHOLD_%0d", c))],
+            "cfg queue_cell_threshold");
+      check(32'(cfg.queue_frame_threshold[c]) == model[at($sformatf("QUEUE_FRAME_THRESHOLD_%0d", c)
+            )], "cfg queue_frame_threshold");
+    end
+  endtask
+
+  // A read and a write to one address in the same cycle
+  task automatic read_write_collision();
+    for (int n = 0; n < 10; n++) begin
+      logic [15:0] addr = at($sformatf("PORT%0d_PRIO_MAP", n % NUM_PORTS));
+      logic [31:0] old = model[addr];
+      logic [31:0] value = $urandom & 32'h00FF_FFFF;
+      logic [31:0] data;
+      logic [1:0] wresp;
+      logic [1:0] rresp_seen;
+      longint whs;
+      longint rhs;
+      longint bc;
+      if (value == old) value = ~old & 32'h00FF_FFFF;
+      fork
+        axi_write(addr, value, 4'hF, 0, 0, 0, wresp, whs, bc);
+        axi_read(addr, 0, 0, data, rresp_seen, rhs);
+      join
+      check(whs == rhs, "read and write did not meet in one cycle");
+      check(data == old, $sformatf("read beside a write gave 0x%08h, old 0x%08h", data, old));
+      model[addr] = value;
+      check_read(regs[reg_of_addr[addr]]);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Table commands
+
+  function automatic bj_tbl_req_t make_req(input int target, input int op, input logic [15:0] index,
+                                           input logic [95:0] data);
+    bj_tbl_req_t req;
+    req.target = bj_tbl_e'(target);
+    req.op = bj_tbl_op_e'(op);
+    req.index = index;
+    req.wdata = data;
+    return req;
+  endfunction
+
+  task automatic program_command(input logic [15:0] index, input logic [95:0] data);
+    logic [1:0] resp;
+    wr(at("TBL_INDEX"), 32'(index), 4'hF, resp);
+    check(resp == Okay, "TBL_INDEX write");
+    model[at("TBL_INDEX")] = 32'(index);
+    for (int i = 0; i < 3; i++) begin
+      wr(at($sformatf("TBL_WDATA_%0d", i)), data[32*i+:32], 4'hF, resp);
+      check(resp == Okay, "TBL_WDATA write");
+      model[at($sformatf("TBL_WDATA_%0d", i))] = data[32*i+:32];
+    end
+  endtask
+
+  // Poll TBL_CMD until the command is done; BUSY must match the response time
+  task automatic wait_command(input int responses_prior, input bit expect_bus);
+    logic [31:0] data;
+    logic [1:0] resp;
+    longint hs;
+    bit delivered;
+    for (int polls = 0; polls < 1000; polls++) begin
+      axi_read(at("TBL_CMD"), 0, $urandom_range(0, 1), data, resp, hs);
+      check(resp == Okay, "TBL_CMD read");
+      if (expect_bus) begin
+        delivered = responses > responses_prior && rsp_cycle < hs;
+        check(data[8] == !delivered, $sformatf(
+              "BUSY %0d, response delivered %0d", data[8], delivered));
+      end
+      if (!data[8]) return;
+    end
+    $fatal(1, "table command never finished");
+  endtask
+
+  task automatic finish_command(input int target, input int op, input bit bus_err,
+                                input logic [95:0] result);
+    logic [31:0] irq_status;
+    irq_status = model[at("IRQ_STATUS")] | 32'h1 | (bus_err ? 32'h2 : 32'h0);
+    model[at("IRQ_STATUS")] = irq_status;
+    model[at("TBL_CMD")] = 32'(target) | (32'(op) << 4) | (bus_err ? 32'h200 : 32'h0);
+    for (int i = 0; i < 3; i++) model[at($sformatf("TBL_RDATA_%0d", i))] = result[32*i+:32];
+    check_read(regs[reg_of_addr[at("TBL_CMD")]]);
+    for (int i = 0; i < 3; i++) check_read(regs[reg_of_addr[at($sformatf("TBL_RDATA_%0d", i))]]);
+    check_read(regs[reg_of_addr[at("IRQ_STATUS")]]);
+    check(irq == |(model[at("IRQ_STATUS")] & model[at("IRQ_ENABLE")]), "irq_o level");
+  endtask
+
+  task automatic run_command(input int target, input int op);
+    logic [15:0] index = 16'($urandom);
+    logic [95:0] data = {$urandom, $urandom, $urandom};
+    logic [1:0] resp;
+    int prior;
+    bj_tbl_req_t req;
+    program_command(index, data);
+    req = make_req(target, op, index, data);
+    expected_req.push_back(req);
+    prior = responses;
+    wr(at("TBL_CMD"), 32'(target) | (32'(op) << 4), 4'hF, resp);
+    check(resp == Okay, "TBL_CMD write refused");
+    wait_command(prior, 1);
+    check(responses == prior + 1, "no response consumed");
+    finish_command(target, op, last_rsp.err, last_rsp.rdata);
+  endtask
+
+  task automatic clear_irq();
+    logic [1:0] resp;
+    wr(at("IRQ_STATUS"), 32'h1, 4'h1, resp);
+    check(resp == Okay, "IRQ_STATUS clear");
+    model[at("IRQ_STATUS")] &= ~32'h1;
+    check_read(regs[reg_of_addr[at("IRQ_STATUS")]]);
+    wr(at("IRQ_STATUS"), 32'h3, 4'hF, resp);
+    model[at("IRQ_STATUS")] = 0;
+    check_read(regs[reg_of_addr[at("IRQ_STATUS")]]);
+    check(!irq, "irq_o with no status");
+  endtask
+
+  // A command written prior init_done waits, holding a copy of its data
+  task automatic command_before_init();
+    logic [15:0] index = 16'h0ABC;
+    logic [95:0] data = {32'h0102_0304, 32'h0506_0708, 32'h090A_0B0C};
+    logic [1:0] resp;
+    logic [31:0] value;
+    bj_tbl_req_t req;
+    int prior;
+    program_command(index, data);
+    req = make_req(TBL_FDB, TBL_OP_WRITE, index, data);
+    expected_req.push_back(req);
+    prior = responses;
+    wr(at("TBL_CMD"), 32'h12, 4'hF, resp);
+    check(resp == Okay, "TBL_CMD before init_done refused");
+    program_command(16'h1111, {3{32'hDEAD_BEEF}});
+    repeat (50) begin
+      rd(at("TBL_CMD"), value, resp);
+      check(value[8], "BUSY clear before init_done");
+    end
+    check(requests == 0, "request sent before init_done");
+    rd(at("STATUS"), value, resp);
+    check(value == 0, "STATUS.INIT_DONE before init_done");
+    @(negedge clk);
+    init_done = 1'b1;
+    rd(at("STATUS"), value, resp);
+    check(value == 1, "STATUS.INIT_DONE after init_done");
+    model[at("STATUS")] = 1;
+    wait_command(prior, 1);
+    finish_command(TBL_FDB, TBL_OP_WRITE, last_rsp.err, last_rsp.rdata);
+  endtask
+
+  // A TBL_CMD write while BUSY holds its response until the command is done
+  task automatic command_while_busy();
+    logic [1:0] resp1;
+    logic [1:0] resp2;
+    longint hs1;
+    longint bc1;
+    longint hs2;
+    longint bc2;
+    int prior;
+    logic [95:0] data = {$urandom, $urandom, $urandom};
+    rsp_lat_min = 20;
+    rsp_lat_max = 40;
+    program_command(16'h0042, data);
+    expected_req.push_back(make_req(TBL_VLAN, TBL_OP_READ, 16'h0042, data));
+    expected_req.push_back(make_req(TBL_MCAST, TBL_OP_WRITE, 16'h0042, data));
+    prior = responses;
+    axi_write(at("TBL_CMD"), 32'h00, 4'hF, 0, 0, 0, resp1, hs1, bc1);
+    axi_write(at("TBL_CMD"), 32'h11, 4'hF, 0, 0, 0, resp2, hs2, bc2);
+    check(resp1 == Okay && resp2 == Okay, "TBL_CMD writes refused");
+    check(responses > prior, "second TBL_CMD answered before the first command finished");
+    check(bc2 > rsp_cycle, "second TBL_CMD response not held");
+    rsp_lat_min = 0;
+    rsp_lat_max = 6;
+    wait_command(prior + 1, 1);
+    check(responses == prior + 2, "second command lost");
+    finish_command(TBL_MCAST, TBL_OP_WRITE, last_rsp.err, last_rsp.rdata);
+  endtask
+
+  // Target or operation unknown to the bus: ERR without a request
+  task automatic illegal_command();
+    logic [1:0] resp;
+    int prior = requests;
+    wr(at("TBL_CMD"), 32'h03, 4'hF, resp);
+    check(resp == Okay, "TBL_CMD with target 3");
+    wait_command(responses, 0);
+    finish_command(3, 0, 1, '0);
+    wr(at("TBL_CMD"), 32'h31, 4'hF, resp);
+    wait_command(responses, 0);
+    finish_command(1, 3, 1, '0);
+    check(requests == prior, "illegal command reached the bus");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counters
+
+  task automatic counter_run(input int cycles);
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        rx_stat[s]  = $urandom_range(0, 3) == 0 ? bj_rx_stat_t'(10'($urandom)) : '0;
+        tx_frame[s] = 1'($urandom);
+      end
+      for (int p = 0; p < NUM_PORTS; p++) tail_drop[p] = 8'($urandom) & 8'($urandom);
+      commit_stat = '0;
+      if ($urandom_range(0, 1) == 0) begin
+        commit_stat.valid = 1'b1;
+        commit_stat.enqueued = 1'($urandom);
+        commit_stat.drop = commit_stat.enqueued ? DROP_NONE :
+            bj_drop_e'($urandom_range(1, NUM_DROP_CAUSES - 1));
+      end
+      if (n == cycles - 1) begin
+        rx_stat = '0;
+        tx_frame = '0;
+        tail_drop = '0;
+        commit_stat = '0;
+      end
+      // These values are counted at the next rising edge
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        bj_rx_stat_t e = rx_stat[2*p];
+        bj_rx_stat_t f = rx_stat[2*p+1];
+        logic [15:0] base = 16'h1000 + 16'(p * 'h100);
+        model[base+'h80] += 32'(e.frame);
+        model[base+'h84] += 32'(f.frame);
+        model[base+'h88] += 32'(tx_frame[2*p]);
+        model[base+'h8C] += 32'(tx_frame[2*p+1]);
+        model[base+'h90] += 32'(e.drop_admission) + 32'(f.drop_admission);
+        model[base+'h94] += 32'(e.drop_commit_full) + 32'(f.drop_commit_full);
+        model[base+'h98] += 32'(e.drop_port_down) + 32'(f.drop_port_down);
+        model[base+'h9C] += 32'(e.drop_short) + 32'(f.drop_short);
+        model[base+'hA0] += 32'(e.err_tuser) + 32'(f.err_tuser);
+        model[base+'hA4] += 32'(e.err_fcs) + 32'(f.err_fcs);
+        model[base+'hA8] += 32'(e.err_runt) + 32'(f.err_runt);
+        model[base+'hAC] += 32'(e.err_oversize) + 32'(f.err_oversize);
+        model[base+'hB0] += 32'(e.err_trunc) + 32'(f.err_trunc);
+        for (int c = 0; c < NUM_CLASSES; c++) model[base+'h60+16'(4*c)] += 32'(tail_drop[p][c]);
+      end
+      if (commit_stat.valid) begin
+        int d = commit_stat.enqueued ? 0 : int'(commit_stat.drop);
+        model[16'h0100+16'(4*d)] += 1;
+      end
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic new_status();
+    free_cells = CELL_CNT_W'($urandom);
+    free_desc  = DESC_CNT_W'($urandom);
+    for (int s = 0; s < NUM_STREAMS; s++) ctx_used[s] = CELL_CNT_W'($urandom);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_used[p][c]   = CELL_CNT_W'($urandom);
+        queue_frames[p][c] = DESC_CNT_W'($urandom);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Time control through the registers
+
+  task automatic time_add(inout bj_time_t t, input longint add_ns, input longint add_frac,
+                          input longint add_sec, input bit negative);
+    longint frac = longint'(t.frac) + add_frac;
+    longint ns = longint'(t.ns) + frac / 65536;
+    longint sec = longint'(t.sec);
+    frac = frac % 65536;
+    if (negative) begin
+      ns -= add_ns;
+      sec -= add_sec;
+    end else begin
+      ns += add_ns;
+      sec += add_sec;
+    end
+    while (ns < 0) begin
+      ns += NsPerSec;
+      sec -= 1;
+    end
+    sec += ns / NsPerSec;
+    ns = ns % NsPerSec;
+    t.sec = SEC_W'(sec & SecMask);
+    t.ns = NS_W'(ns);
+    t.frac = FRAC_W'(frac);
+  endtask
+
+  task automatic write_ok(input string name, input logic [31:0] value);
+    logic [1:0] resp;
+    wr(at(name), value, 4'hF, resp);
+    check(resp == Okay, {name, " write refused"});
+    void'(model_write(regs[reg_of_addr[at(name)]], value, 4'hF));
+  endtask
+
+  task automatic time_control(input logic [2:0] ctrl);
+    logic [1:0] resp;
+    longint hs;
+    longint bc;
+    bj_time_t prior;
+    bj_time_t expected;
+    longint incr_ns = longint'(model[at("TIME_INCR")][23:16]);
+    longint incr_frac = longint'(model[at("TIME_INCR")][15:0]);
+    axi_write(at("TIME_CTRL"), 32'(ctrl), 4'hF, $urandom_range(0, 2), $urandom_range(0, 2), 0, resp,
+              hs, bc);
+    check(resp == Okay, "TIME_CTRL write refused");
+    repeat (4) @(negedge clk);
+    // The handshake edge is hs; the command acts in cycle hs + 1
+    prior = time_hist[hs+1];
+    expected = prior;
+    if (ctrl[1]) begin
+      expected.frac = model[at("TIME_SET_FRAC")][15:0];
+      expected.ns   = model[at("TIME_SET_NS")];
+      expected.sec  = {model[at("TIME_SET_SEC_HI")][15:0], model[at("TIME_SET_SEC_LO")]};
+    end else begin
+      time_add(expected, incr_ns, incr_frac, 0, 0);
+      if (ctrl[2]) begin
+        time_add(expected, longint'(model[at("TIME_STEP_NS")]), 0, longint'({
+                 model[at("TIME_STEP_SEC_HI")][15:0], model[at("TIME_STEP_SEC_LO")]}), model[at(
+                 "TIME_STEP_SEC_HI")][31]);
+      end
+    end
+    check(time_hist[hs+2] == expected, $sformatf(
+          "TIME_CTRL %b: time %p, expected %p", ctrl, time_hist[hs+2], expected));
+    if (ctrl[0]) begin
+      model[at("TIME_CAP_FRAC")] = 32'(prior.frac);
+      model[at("TIME_CAP_NS")] = prior.ns;
+      model[at("TIME_CAP_SEC_LO")] = prior.sec[31:0];
+      model[at("TIME_CAP_SEC_HI")] = 32'(prior.sec[47:32]);
+      for (int i = 0; i < 4; i++) begin
+        check_read(regs[reg_of_addr[at("TIME_CAP_FRAC")]+i]);
+      end
+    end
+  endtask
+
+  task automatic time_tests();
+    logic [1:0] resp;
+    longint hs;
+    longint bc;
+    bj_time_t a;
+    bj_time_t b;
+    // Increment change shows two cycles after its handshake
+    for (int n = 0; n < 4; n++) begin
+      logic [31:0] incr = n == 3 ? 32'h0003_2000 : $urandom & 32'h00FF_FFFF;
+      logic [31:0] old = model[at("TIME_INCR")];
+      axi_write(at("TIME_INCR"), incr, 4'hF, 0, 0, 0, resp, hs, bc);
+      model[at("TIME_INCR")] = incr;
+      repeat (4) @(negedge clk);
+      for (int k = 0; k < 3; k++) begin
+        a = time_hist[hs+k];
+        b = a;
+        time_add(b, longint'(k < 1 ? old[23:16] : incr[23:16]),
+                 longint'(k < 1 ? old[15:0] : incr[15:0]), 0, 0);
+        check(time_hist[hs+k+1] == b, $sformatf("time step %0d after TIME_INCR write", k));
+      end
+    end
+
+    for (int n = 0; n < 60; n++) begin
+      logic [2:0] ctrl;
+      write_ok("TIME_SET_SEC_HI", $urandom_range(0, 1) ? 32'h0000_FFFF : 32'($urandom_range(0, 3)));
+      write_ok("TIME_SET_SEC_LO", $urandom_range(0, 1) ? 32'hFFFF_FFFF : $urandom);
+      write_ok("TIME_SET_NS", 32'(999_999_999 - $urandom_range(0, 400)));
+      write_ok("TIME_SET_FRAC", 32'($urandom_range(0, 65535)));
+      write_ok("TIME_STEP_NS", n % 3 == 0 ? 32'(999_999_999 - $urandom_range(0, 400
+               )) : 32'($urandom_range(0, 999_999_999)));
+      write_ok("TIME_STEP_SEC_LO", 32'($urandom_range(0, 2)));
+      write_ok("TIME_STEP_SEC_HI", $urandom_range(0, 1) ? 32'h8000_0000 : 32'h0);
+      ctrl = 3'($urandom_range(1, 7));
+      if (n < 8) ctrl = 3'b011;
+      time_control(ctrl);
+      time_control(3'b100);
+      time_control(3'b001);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    void'($urandom(32'h4D67));
+    load_header();
+
+    first_cycle_access();
+    new_status();
+    register_pass();
+    unmapped_pass();
+    refusal_cases();
+    cfg_timing();
+    check_cfg();
+    read_write_collision();
+
+    // Table commands
+    write_ok("IRQ_ENABLE", 32'h3);
+    command_before_init();
+    clear_irq();
+    for (int n = 0; n < 60; n++) begin
+      int target = $urandom_range(0, 2);
+      int op = $urandom_range(0, 2);
+      if (n == 20) write_ok("IRQ_ENABLE", 32'h2);
+      if (n == 40) write_ok("IRQ_ENABLE", 32'h1);
+      run_command(target, op);
+      if (n % 4 == 3) clear_irq();
+    end
+    command_while_busy();
+    illegal_command();
+    check(expected_req.size() == 0, "expected table requests left over");
+
+    // Counters and status
+    for (int n = 0; n < 5; n++) begin
+      counter_run(500 + 300 * n);
+      new_status();
+      final_pass();
+    end
+
+    time_tests();
+    check_cfg();
+    final_pass();
+
+    $display("PASS tb_mgmt: %0d checks", checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/rx/bj_rx_context.sv
+rtl/rx/bj_rx_adapter.sv
+rtl/rx/bj_rx_gearbox.sv

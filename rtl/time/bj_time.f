@@ -1,0 +1,1 @@
+rtl/time/bj_time_gate.sv
