@@ -1,0 +1,8 @@
+rtl/fwd/bj_fwd_pkg.sv
+rtl/fwd/bj_fwd_arbiter.sv
+rtl/fwd/bj_fwd_parse.sv
+rtl/fwd/bj_fwd_index_table.sv
+rtl/fwd/bj_fwd_fdb.sv
+rtl/fwd/bj_fwd_fdb_engine.sv
+rtl/fwd/bj_fwd_result.sv
+rtl/fwd/bj_fwd_pipeline.sv

@@ -1,0 +1,107 @@
+// Header arbiter over the receive contexts. Express contexts (even streams)
+// win over preemptable ones, and each group is round-robin. The grant is
+// registered so ready never depends on valid in the same cycle: we pick the
+// next winner from the contexts that are waiting and not being served now,
+// and a granted context is sure to transfer because it must hold valid.
+
+`include "bj_assert.svh"
+
+module bj_fwd_arbiter
+  import bj_pkg::*;
+(
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         enable_i,
+    input  logic       [NUM_STREAMS-1:0] valid_i,
+    output logic       [NUM_STREAMS-1:0] ready_o,
+    output bj_stream_t                   stream_o
+);
+
+  localparam int GroupIdxW = $clog2(NUM_PORTS);
+
+  logic       [NUM_STREAMS-1:0] grant_d;
+  logic       [NUM_STREAMS-1:0] grant_q;
+  bj_stream_t                   stream_d;
+  bj_stream_t                   stream_q;
+  logic       [NUM_STREAMS-1:0] waiting;
+  logic       [  NUM_PORTS-1:0] express_req;
+  logic       [  NUM_PORTS-1:0] preempt_req;
+  logic       [  NUM_PORTS-1:0] express_gnt;
+  logic       [  NUM_PORTS-1:0] preempt_gnt;
+  logic       [  GroupIdxW-1:0] express_idx;
+  logic       [  GroupIdxW-1:0] preempt_idx;
+  logic                         express_any;
+  logic                         preempt_any;
+
+  assign waiting = valid_i & ~grant_q;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      express_req[p] = waiting[NUM_SIDES*p+SIDE_EXP];
+      preempt_req[p] = waiting[NUM_SIDES*p+SIDE_PRE];
+    end
+  end
+
+  bj_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_express (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (express_req),
+      .take_i (enable_i),
+      .gnt_o  (express_gnt),
+      .idx_o  (express_idx),
+      .valid_o(express_any)
+  );
+
+  bj_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_preempt (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (preempt_req),
+      .take_i (enable_i && !express_any),
+      .gnt_o  (preempt_gnt),
+      .idx_o  (preempt_idx),
+      .valid_o(preempt_any)
+  );
+
+  // Express group first
+  always_comb begin
+    grant_d = '0;
+    if (enable_i) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        grant_d[NUM_SIDES*p+SIDE_EXP] = express_gnt[p];
+        grant_d[NUM_SIDES*p+SIDE_PRE] = preempt_gnt[p] && !express_any;
+      end
+    end
+    stream_d = express_any ? {express_idx, 1'b0} : {preempt_idx, 1'b1};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q  <= '0;
+      stream_q <= '0;
+    end else begin
+      grant_q  <= grant_d;
+      stream_q <= stream_d;
+    end
+  end
+
+  assign ready_o  = grant_q;
+  assign stream_o = stream_q;
+
+  `BJ_ASSERT(ArbGrantOneHot, $onehot0(grant_q))
+  `BJ_ASSERT(ArbGrantedIsValid, (grant_q & ~valid_i) == '0)
+  `BJ_ASSERT(ArbStreamMatchesGrant, grant_q != '0 |-> grant_q[stream_q])
+  `BJ_ASSERT(ArbExpressFirst, enable_i && express_any |=> (grant_q & {NUM_PORTS{2'b10}}) == '0)
+  `BJ_ASSERT(ArbPreemptWhenNoExpress,
+             enable_i && !express_any && preempt_any |=> (grant_q & {NUM_PORTS{2'b10}}) != '0)
+  `BJ_ASSERT(ArbWorkConserving, enable_i && waiting != '0 |=> grant_q != '0)
+  `BJ_ASSERT_KNOWN(ArbReadyKnown, ready_o)
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_hold
+    `BJ_ASSERT(HdrValidHeld, valid_i[s] && !ready_o[s] |=> valid_i[s])
+  end
+
+endmodule

@@ -1,0 +1,437 @@
+// Forwarding pipeline. One header a cycle enters from the arbiter and its
+// result leaves exactly FWD_LAT cycles later. The tables are read one after
+// the other in fixed stages (VLAN, then both FDB copies, then the multicast
+// groups), so every stage holds a different header and nothing ever stalls.
+// Table commands borrow a read port only in a cycle whose stage is empty.
+
+`include "bj_assert.svh"
+
+module bj_fwd_pipeline
+  import bj_pkg::*;
+  import bj_fwd_pkg::*;
+(
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    output logic                          init_done_o,
+    input  bj_cfg_t                       cfg_i,
+    // Header records from the 18 receive contexts
+    input  logic        [NUM_STREAMS-1:0] hdr_valid_i,
+    output logic        [NUM_STREAMS-1:0] hdr_ready_o,
+    input  bj_hdr_t     [NUM_STREAMS-1:0] hdr_i,
+    // One result per header, FWD_LAT cycles after its handshake
+    output logic                          res_valid_o,
+    output bj_fwd_res_t                   res_o,
+    // Table bus from management
+    input  logic                          tbl_valid_i,
+    output logic                          tbl_ready_o,
+    input  bj_tbl_req_t                   tbl_req_i,
+    output logic                          tbl_rsp_valid_o,
+    output bj_tbl_rsp_t                   tbl_rsp_o
+);
+
+  localparam int HdrW = $bits(bj_hdr_t);
+  localparam int VlanW = $bits(bj_vlan_entry_t);
+
+  // Initialization
+  logic [VLAN_IDX_W-1:0] init_addr_q;
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_addr_q <= '0;
+      init_done_q <= 1'b0;
+    end else if (!init_done_q) begin
+      init_addr_q <= init_addr_q + 1'b1;
+      if (init_addr_q == '1) init_done_q <= 1'b1;
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // Arbitration
+  logic hold;
+  logic take;
+  bj_stream_t grant_stream;
+  logic [HdrW-1:0] hdr_pick;
+
+  bj_fwd_arbiter u_arbiter (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(init_done_q && !hold),
+      .valid_i (hdr_valid_i),
+      .ready_o (hdr_ready_o),
+      .stream_o(grant_stream)
+  );
+
+  assign take = (hdr_valid_i & hdr_ready_o) != '0;
+
+  always_comb begin
+    hdr_pick = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      hdr_pick = hdr_pick | (hdr_i[s] & {HdrW{hdr_ready_o[s]}});
+    end
+  end
+
+  // Stage 1: parse, VLAN read
+  logic s1_valid_q;
+  bj_hdr_t s1_hdr_q;
+  bj_stream_t s1_stream_q;
+  bj_fwd_meta_t s1_meta;
+  logic [MAC_W-1:0] s1_da;
+  logic [MAC_W-1:0] s1_sa;
+
+  always_ff @(posedge clk_i) begin
+    s1_hdr_q <= bj_hdr_t'(hdr_pick);
+    s1_stream_q <= grant_stream;
+  end
+
+  bj_fwd_parse u_parse (
+      .rst_ni  (rst_ni),
+      .valid_i (s1_valid_q),
+      .hdr_i   (s1_hdr_q),
+      .stream_i(s1_stream_q),
+      .cfg_i   (cfg_i),
+      .meta_o  (s1_meta),
+      .da_o    (s1_da),
+      .sa_o    (s1_sa)
+  );
+
+  // Stage 2: set indices from the FID
+  logic s2_valid_q;
+  bj_fwd_meta_t s2_meta_q;
+  logic [MAC_W-1:0] s2_da_q;
+  logic [MAC_W-1:0] s2_sa_q;
+  bj_vlan_entry_t s2_vlan;
+
+  always_ff @(posedge clk_i) begin
+    s2_meta_q <= s1_meta;
+    s2_da_q   <= s1_da;
+    s2_sa_q   <= s1_sa;
+  end
+
+  // Stage 3: FDB reads
+  logic s3_valid_q;
+  bj_fwd_meta_t s3_meta_q;
+  logic [MAC_W-1:0] s3_da_q;
+  logic [MAC_W-1:0] s3_sa_q;
+  bj_vlan_entry_t s3_vlan_q;
+  logic [FDB_SET_W-1:0] s3_da_set_q;
+  logic [FDB_SET_W-1:0] s3_sa_set_q;
+
+  always_ff @(posedge clk_i) begin
+    s3_meta_q <= s2_meta_q;
+    s3_da_q <= s2_da_q;
+    s3_sa_q <= s2_sa_q;
+    s3_vlan_q <= s2_vlan;
+    s3_da_set_q <= fdb_set_of(s2_vlan.fid, s2_da_q);
+    s3_sa_set_q <= fdb_set_of(s2_vlan.fid, s2_sa_q);
+  end
+
+  // Stage 4: way compare
+  logic s4_valid_q;
+  bj_fwd_meta_t s4_meta_q;
+  logic [MAC_W-1:0] s4_da_q;
+  logic [MAC_W-1:0] s4_sa_q;
+  bj_vlan_entry_t s4_vlan_q;
+  logic [FDB_SET_W-1:0] s4_sa_set_q;
+  logic s4_da_hit;
+  logic s4_da_group;
+  logic [FDB_DEST_W-1:0] s4_da_dest;
+  logic s4_sa_hit;
+  logic [FDB_WAY_W-1:0] s4_sa_way;
+
+  always_ff @(posedge clk_i) begin
+    s4_meta_q <= s3_meta_q;
+    s4_da_q <= s3_da_q;
+    s4_sa_q <= s3_sa_q;
+    s4_vlan_q <= s3_vlan_q;
+    s4_sa_set_q <= s3_sa_set_q;
+  end
+
+  // Stage 5: multicast group read. The SA hit and its location wait here
+  // for learning.
+  logic s5_valid_q;
+  bj_fwd_meta_t s5_meta_q;
+  logic [NUM_PORTS-1:0] s5_member_q;
+  logic [NUM_PORTS-1:0] s5_untag_q;
+  logic s5_da_hit_q;
+  logic s5_da_group_q;
+  logic [FDB_DEST_W-1:0] s5_da_dest_q;
+  logic s5_sa_hit_q;
+  logic [FDB_SET_W-1:0] s5_sa_set_q;
+  logic [FDB_WAY_W-1:0] s5_sa_way_q;
+
+  always_ff @(posedge clk_i) begin
+    s5_meta_q <= s4_meta_q;
+    s5_member_q <= s4_vlan_q.member;
+    s5_untag_q <= s4_vlan_q.untag;
+    s5_da_hit_q <= s4_da_hit;
+    s5_da_group_q <= s4_da_group;
+    s5_da_dest_q <= s4_da_dest;
+    s5_sa_hit_q <= s4_sa_hit;
+    s5_sa_set_q <= s4_sa_set_q;
+    s5_sa_way_q <= s4_sa_way;
+  end
+
+  // Stage 6: result
+  logic s6_valid_q;
+  bj_fwd_meta_t s6_meta_q;
+  logic [NUM_PORTS-1:0] s6_member_q;
+  logic [NUM_PORTS-1:0] s6_untag_q;
+  logic s6_da_hit_q;
+  logic s6_da_group_q;
+  logic [PORT_W-1:0] s6_da_port_q;
+  logic [NUM_PORTS-1:0] s6_group_mask;
+  logic [NUM_PORTS-1:0] port_enable;
+  bj_fwd_res_t s6_res;
+
+  always_ff @(posedge clk_i) begin
+    s6_meta_q <= s5_meta_q;
+    s6_member_q <= s5_member_q;
+    s6_untag_q <= s5_untag_q;
+    s6_da_hit_q <= s5_da_hit_q;
+    s6_da_group_q <= s5_da_group_q;
+    s6_da_port_q <= s5_da_dest_q[PORT_W-1:0];
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) port_enable[p] = cfg_i.port[p].enable;
+  end
+
+  bj_fwd_result u_result (
+      .rst_ni       (rst_ni),
+      .valid_i      (s6_valid_q),
+      .meta_i       (s6_meta_q),
+      .member_i     (s6_member_q),
+      .untag_i      (s6_untag_q),
+      .da_hit_i     (s6_da_hit_q),
+      .da_group_i   (s6_da_group_q),
+      .da_port_i    (s6_da_port_q),
+      .group_mask_i (s6_group_mask),
+      .port_enable_i(port_enable),
+      .res_o        (s6_res)
+  );
+
+  // Stage 7 only delays the result, then the output register
+  logic s7_valid_q;
+  logic out_valid_q;
+  bj_fwd_res_t s7_res_q;
+  bj_fwd_res_t out_res_q;
+
+  always_ff @(posedge clk_i) begin
+    s7_res_q  <= s6_res;
+    out_res_q <= s7_res_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q  <= 1'b0;
+      s2_valid_q  <= 1'b0;
+      s3_valid_q  <= 1'b0;
+      s4_valid_q  <= 1'b0;
+      s5_valid_q  <= 1'b0;
+      s6_valid_q  <= 1'b0;
+      s7_valid_q  <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q  <= take;
+      s2_valid_q  <= s1_valid_q;
+      s3_valid_q  <= s2_valid_q;
+      s4_valid_q  <= s3_valid_q;
+      s5_valid_q  <= s4_valid_q;
+      s6_valid_q  <= s5_valid_q;
+      s7_valid_q  <= s6_valid_q;
+      out_valid_q <= s7_valid_q;
+    end
+  end
+
+  assign res_valid_o = out_valid_q;
+  assign res_o = out_res_q;
+
+  // Table bus
+  logic tbl_busy_q;
+  bj_tbl_req_t tbl_q;
+  logic tbl_accept;
+  logic tbl_done;
+  logic op_read_write;
+  logic vlan_cmd;
+  logic mcast_cmd;
+  logic fdb_cmd;
+  logic bad_cmd;
+  logic vlan_done;
+  logic mcast_done;
+  logic fdb_done;
+  logic vlan_hold;
+  logic mcast_hold;
+  logic fdb_hold;
+  logic fdb_err;
+  bj_vlan_entry_t vlan_rdata;
+  logic [NUM_PORTS-1:0] mcast_rdata;
+  logic [95:0] fdb_rdata;
+  logic tbl_write;
+
+  assign tbl_ready_o = init_done_q && !tbl_busy_q;
+  assign tbl_accept = tbl_valid_i && tbl_ready_o;
+  assign tbl_write = tbl_q.op == TBL_OP_WRITE;
+  assign op_read_write = tbl_q.op == TBL_OP_READ || tbl_q.op == TBL_OP_WRITE;
+
+  // Out-of-range indices and unknown targets or operations end with err
+  assign vlan_cmd = tbl_busy_q && tbl_q.target == TBL_VLAN && op_read_write &&
+      32'(tbl_q.index) < VLAN_ENTRIES;
+  assign mcast_cmd = tbl_busy_q && tbl_q.target == TBL_MCAST && op_read_write &&
+      32'(tbl_q.index) < MCAST_GROUPS;
+  assign fdb_cmd = tbl_busy_q && tbl_q.target == TBL_FDB &&
+      (op_read_write || tbl_q.op == TBL_OP_DELETE);
+  assign bad_cmd = tbl_busy_q && !vlan_cmd && !mcast_cmd && !fdb_cmd;
+  assign tbl_done = vlan_done || mcast_done || fdb_done || bad_cmd;
+  assign hold = vlan_hold || mcast_hold || fdb_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tbl_busy_q <= 1'b0;
+      tbl_rsp_valid_o <= 1'b0;
+    end else begin
+      if (tbl_accept) tbl_busy_q <= 1'b1;
+      else if (tbl_done) tbl_busy_q <= 1'b0;
+      tbl_rsp_valid_o <= tbl_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tbl_accept) tbl_q <= tbl_req_i;
+    if (tbl_done) begin
+      tbl_rsp_o.err   <= bad_cmd || fdb_err;
+      tbl_rsp_o.rdata <= '0;
+      if (vlan_done && !tbl_write) tbl_rsp_o.rdata[VlanW-1:0] <= vlan_rdata;
+      if (mcast_done && !tbl_write) tbl_rsp_o.rdata[NUM_PORTS-1:0] <= mcast_rdata;
+      if (fdb_done) tbl_rsp_o.rdata <= fdb_rdata;
+    end
+  end
+
+  // VLAN table
+  bj_fwd_index_table #(
+      .DEPTH(VLAN_ENTRIES),
+      .WIDTH(VlanW)
+  ) u_vlan (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_i       (!init_done_q),
+      .init_addr_i  (init_addr_q),
+      .lookup_i     (s1_valid_q),
+      .lookup_addr_i(s1_meta.vid),
+      .lookup_data_o(s2_vlan),
+      .cmd_valid_i  (vlan_cmd),
+      .cmd_write_i  (tbl_write),
+      .cmd_addr_i   (tbl_q.index[VLAN_IDX_W-1:0]),
+      .cmd_wdata_i  (tbl_q.wdata[VlanW-1:0]),
+      .cmd_done_o   (vlan_done),
+      .cmd_rdata_o  (vlan_rdata),
+      .hold_o       (vlan_hold)
+  );
+
+  // FDB and its update engine
+  logic engine_read;
+  logic [FDB_SET_W-1:0] engine_set;
+  bj_fdb_set_t engine_data;
+  logic engine_write;
+  bj_fdb_set_t engine_write_data;
+
+  bj_fwd_fdb u_fdb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_i       (!init_done_q),
+      .init_set_i   (init_addr_q[FDB_SET_W-1:0]),
+      .lookup_i     (s3_valid_q),
+      .da_set_i     (s3_da_set_q),
+      .sa_set_i     (s3_sa_set_q),
+      .compare_i    (s4_valid_q),
+      .fid_i        (s4_vlan_q.fid),
+      .da_i         (s4_da_q),
+      .sa_i         (s4_sa_q),
+      .da_hit_o     (s4_da_hit),
+      .da_group_o   (s4_da_group),
+      .da_dest_o    (s4_da_dest),
+      .sa_hit_o     (s4_sa_hit),
+      .sa_way_o     (s4_sa_way),
+      .engine_read_i(engine_read),
+      .engine_set_i (engine_set),
+      .engine_data_o(engine_data),
+      .write_i      (engine_write),
+      .write_set_i  (engine_set),
+      .write_data_i (engine_write_data)
+  );
+
+  bj_fwd_fdb_engine u_engine (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cmd_valid_i (fdb_cmd),
+      .cmd_op_i    (tbl_q.op),
+      .cmd_entry_i (tbl_q.wdata[FDB_FIELDS_W-1:0]),
+      .cmd_done_o  (fdb_done),
+      .cmd_err_o   (fdb_err),
+      .cmd_rdata_o (fdb_rdata),
+      .hold_o      (fdb_hold),
+      .lookup_i    (s3_valid_q),
+      .read_o      (engine_read),
+      .set_o       (engine_set),
+      .set_data_i  (engine_data),
+      .write_o     (engine_write),
+      .write_data_o(engine_write_data)
+  );
+
+  // Multicast groups
+  bj_fwd_index_table #(
+      .DEPTH(MCAST_GROUPS),
+      .WIDTH(NUM_PORTS)
+  ) u_mcast (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_i       (!init_done_q),
+      .init_addr_i  (init_addr_q[MCAST_IDX_W-1:0]),
+      .lookup_i     (s5_valid_q),
+      .lookup_addr_i(s5_da_dest_q[MCAST_IDX_W-1:0]),
+      .lookup_data_o(s6_group_mask),
+      .cmd_valid_i  (mcast_cmd),
+      .cmd_write_i  (tbl_write),
+      .cmd_addr_i   (tbl_q.index[MCAST_IDX_W-1:0]),
+      .cmd_wdata_i  (tbl_q.wdata[NUM_PORTS-1:0]),
+      .cmd_done_o   (mcast_done),
+      .cmd_rdata_o  (mcast_rdata),
+      .hold_o       (mcast_hold)
+  );
+
+  // Latency reference, kept apart from the stage valids
+  logic [FWD_LAT-1:0] lat_valid_q;
+  bj_stream_t [FWD_LAT-1:0] lat_stream_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lat_valid_q  <= '0;
+      lat_stream_q <= '0;
+    end else begin
+      lat_valid_q  <= {lat_valid_q[FWD_LAT-2:0], take};
+      lat_stream_q <= {lat_stream_q[FWD_LAT-2:0], grant_stream};
+    end
+  end
+
+  `BJ_ASSERT(FwdFixedLatency, res_valid_o == lat_valid_q[FWD_LAT-1])
+  `BJ_ASSERT(FwdResultInOrder, res_valid_o |-> res_o.stream == lat_stream_q[FWD_LAT-1])
+  `BJ_ASSERT(FwdResultKnown, res_valid_o |-> !$isunknown(res_o))
+  `BJ_ASSERT(FwdNoHeaderInInit, !init_done_q |-> hdr_ready_o == '0)
+  `BJ_ASSERT(FwdNoTableInInit, !init_done_q |-> !tbl_ready_o)
+  `BJ_ASSERT(FwdInitDoneStays, init_done_q |=> init_done_q)
+  `BJ_ASSERT(FwdSaLocationKnown, s5_valid_q && s5_sa_hit_q |-> !$isunknown
+                                 ({s5_sa_set_q, s5_sa_way_q}))
+  `BJ_COVER(FwdSaHit, s5_valid_q && s5_sa_hit_q)
+  `BJ_ASSERT(TblValidHeld, tbl_valid_i && !tbl_ready_o |=> tbl_valid_i && $stable(tbl_req_i))
+  `BJ_ASSERT(TblOneResponse, tbl_rsp_valid_o |=> !tbl_rsp_valid_o)
+  `BJ_ASSERT(TblDoneWhenBusy, tbl_done |-> tbl_busy_q)
+  `BJ_ASSERT(TblOneDoer, $onehot0({vlan_done, mcast_done, fdb_done, bad_cmd}))
+  `BJ_ASSERT_KNOWN(TblRspValidKnown, tbl_rsp_valid_o)
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_hdr
+    `BJ_ASSERT(HdrStable, hdr_valid_i[s] && !hdr_ready_o[s] |=> $stable(hdr_i[s]))
+    `BJ_ASSERT(HdrStreamMatches, hdr_valid_i[s] |-> 32'(hdr_i[s].stream) == s)
+  end
+
+endmodule
