@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# Applies each planted fault of dv/mutants/mutants.tsv to a copy of the
+# repository and runs its catching test there. These are deliberate test
+# bugs; the product source is never changed. Usage: run.sh [UNIT...]
+set -uo pipefail
+table=dv/mutants/mutants.tsv
+work=${BUILD:-build}/mutants
+jobs=${JOBS:-4}
+mkdir -p "$work"
+units=" $* "
+
+run_one() {
+  id=$1; file=$2; line=$3; old=$4; new=$5; test=$6
+  dir=$WORK/$id
+  rm -rf "$dir"; mkdir -p "$dir"
+  cp -r rtl dv Makefile "$dir"/
+  python3 - "$dir/$file" "$line" "$old" "$new" <<'PY' || { echo "$id nobuild line-gone"; return; }
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split('\n')
+# The recorded line number may have moved; take the matching line nearest to it
+matches = [i for i, text in enumerate(lines) if text.strip() == old]
+if not matches:
+    sys.exit(1)
+index = min(matches, key=lambda i: abs(i - (line - 1)))
+indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+lines[index] = indent + new
+open(path, 'w').write('\n'.join(lines))
+PY
+  tb=${test%%:*}
+  bin=build/unit/$tb/V$tb
+  args="+verilator+rand+reset+2 +verilator+seed+1"
+  if [ "$tb" != "$test" ]; then
+    bin=build/top/Vtb_top
+    args="$args +TEST=${test#*:} +SEED=1"
+    tb=tb_top
+  fi
+  if ! make -s -C "$dir" BUILD=build JOBS=2 "$bin" > "$dir/build.txt" 2>&1; then
+    echo "$id nobuild"
+    return
+  fi
+  if (cd "$dir" && timeout 900 "$bin" $args > run.log 2>&1) && grep -q '^PASS' "$dir/run.log"; then
+    echo "$id survived"
+  else
+    echo "$id killed"
+  fi
+}
+export -f run_one
+export WORK=$work
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
+  [ "$units" = "  " ] || [[ "$units" == *" $unit "* ]] || continue
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort > "$work/results.txt"
+
+cat "$work/results.txt"
+killed=$(grep -c ' killed' "$work/results.txt" || true)
+survived=$(grep -c ' survived' "$work/results.txt" || true)
+nobuild=$(grep -c ' nobuild' "$work/results.txt" || true)
+waived=$(grep -c . dv/mutants/waivers.txt 2>/dev/null || true)
+echo "mutants: $killed killed, $survived survived, $nobuild did not build"
+unwaived=$(grep ' survived' "$work/results.txt" | cut -d' ' -f1 | while read -r id; do
+  grep -q "^$id " dv/mutants/waivers.txt 2>/dev/null || echo "$id"; done)
+[ -z "$unwaived" ] || { echo "mutants: unwaived survivors: $unwaived"; exit 1; }
+[ "${nobuild:-0}" = 0 ] || { echo "mutants: rows that do not build must leave the table"; exit 1; }

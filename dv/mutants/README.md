@@ -1,0 +1,10 @@
+# Planted faults
+
+`mutants.tsv` lists deliberate test bugs: one-line faults drawn by `draw.sh`
+(lines picked with `shuf` from a fixed random source per unit, half from
+control logic, the operator from the fixed list in `apply.py`). `run.sh`
+applies each to a copy of the repository and runs the test named in its row
+there; the product source is never changed. A fault is killed when that test
+fails, including by its cycle watchdog; a build error is not a kill. Rows are
+only added by later draws, and a row leaves only if it does not build or its
+line is gone. `waivers.txt` names survivors proved equivalent, with a reason.
