@@ -1,0 +1,227 @@
+// Transmit adapter of one port. The staging block keeps the first two cells
+// of every class head, and each side has its own reader, fetcher and editor.
+// A side is busy from the cycle its frame is selected until the last beat is
+// taken, so each side carries one frame at a time.
+
+`include "bj_assert.svh"
+
+module bj_tx_adapter
+  import bj_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             init_done_i,
+    input  logic           [NUM_CLASSES-1:0] preempt_i,
+    input  logic                             hold_i,
+    input  logic           [NUM_CLASSES-1:0] head_valid_i,
+    input  bj_desc_t       [NUM_CLASSES-1:0] head_desc_i,
+    // Selection
+    input  logic           [  NUM_SIDES-1:0] start_i,
+    input  bj_class_t      [  NUM_SIDES-1:0] start_class_i,
+    output logic           [NUM_CLASSES-1:0] staged_o,
+    output logic           [  NUM_SIDES-1:0] busy_o,
+    output bj_class_t      [  NUM_SIDES-1:0] busy_class_o,
+    output logic                             exp_pending_o,
+    // Cell reads
+    output logic           [  NUM_SIDES-1:0] rd_valid_o,
+    input  logic           [  NUM_SIDES-1:0] rd_ready_i,
+    output bj_rd_req_t     [  NUM_SIDES-1:0] rd_req_o,
+    input  logic           [  NUM_SIDES-1:0] rd_rsp_valid_i,
+    input  bj_cell_row_t   [  NUM_SIDES-1:0] rd_rsp_row_i,
+    // MAC service transmit
+    output logic           [  NUM_SIDES-1:0] tx_valid_o,
+    input  logic           [  NUM_SIDES-1:0] tx_ready_i,
+    output bj_beat_t       [  NUM_SIDES-1:0] tx_beat_o,
+    output bj_host_tx_sb_t [  NUM_SIDES-1:0] tx_host_o,
+    output logic           [  NUM_SIDES-1:0] tx_frame_o
+);
+
+  localparam int TagW = CLASS_W + 1;
+
+  logic [NUM_SIDES-1:0] busy_q;
+  bj_class_t [NUM_SIDES-1:0] class_q;
+  bj_desc_t [NUM_SIDES-1:0] desc_q;
+  logic exp_pending_q;
+
+  bj_desc_t [NUM_SIDES-1:0] start_desc;
+  bj_cell_t [NUM_CLASSES-1:0] next1;
+  bj_cell_t [NUM_CLASSES-1:0] next2;
+
+  logic [NUM_SIDES-1:0] stage_req_valid;
+  logic [NUM_SIDES-1:0] stage_req_ready;
+  bj_rd_req_t [NUM_SIDES-1:0] stage_req;
+  logic [NUM_SIDES-1:0][TagW-1:0] stage_req_tag;
+  logic [NUM_SIDES-1:0] stage_rsp_valid;
+  logic [NUM_SIDES-1:0][TagW-1:0] stage_rsp_tag;
+  bj_cell_row_t [NUM_SIDES-1:0] stage_rsp_row;
+  logic [NUM_SIDES-1:0] fetch_valid;
+  logic [NUM_SIDES-1:0][TagW-1:0] fetch_tag;
+  logic [NUM_SIDES-1:0] fetch_done;
+  logic [NUM_SIDES-1:0] fetch_grant;
+  bj_cell_row_t fetch_row;
+
+  logic [NUM_SIDES-1:0] cell_valid;
+  logic [NUM_SIDES-1:0] cell_ready;
+  bj_cell_row_t [NUM_SIDES-1:0] cell_row;
+  logic [NUM_SIDES-1:0] beat_valid;
+  logic [NUM_SIDES-1:0] beat_ready;
+  bj_beat_t [NUM_SIDES-1:0] beat;
+  logic [NUM_SIDES-1:0] beat_first;
+  logic [NUM_SIDES-1:0][31:0] beat_peek;
+  logic [NUM_SIDES-1:0] need_peek;
+  bj_ts_t [NUM_SIDES-1:0] head_ts;
+  logic [NUM_SIDES-1:0] head_err;
+  logic [NUM_SIDES-1:0] block_first;
+  logic [NUM_SIDES-1:0] done;
+
+  assign block_first[SIDE_EXP] = 1'b0;
+  assign block_first[SIDE_PRE] = hold_i;
+
+  bj_tx_stage u_stage (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_i  (init_done_i),
+      .preempt_i    (preempt_i),
+      .head_valid_i (head_valid_i),
+      .head_desc_i  (head_desc_i),
+      .start_i      (start_i),
+      .start_class_i(start_class_i),
+      .req_valid_o  (stage_req_valid),
+      .req_ready_i  (stage_req_ready),
+      .req_o        (stage_req),
+      .req_tag_o    (stage_req_tag),
+      .rsp_valid_i  (stage_rsp_valid),
+      .rsp_tag_i    (stage_rsp_tag),
+      .rsp_row_i    (stage_rsp_row),
+      .fetch_valid_i(fetch_valid),
+      .fetch_tag_i  (fetch_tag),
+      .fetch_done_i (fetch_done),
+      .fetch_grant_o(fetch_grant),
+      .fetch_row_o  (fetch_row),
+      .staged_o     (staged_o),
+      .next1_o      (next1),
+      .next2_o      (next2)
+  );
+
+  for (genvar s = 0; s < NUM_SIDES; s++) begin : g_side
+    assign start_desc[s] = head_desc_i[start_class_i[s]];
+
+    bj_tx_reader u_reader (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .start_i          (start_i[s]),
+        .start_desc_i     (start_desc[s]),
+        .start_next1_i    (next1[start_class_i[s]]),
+        .start_next2_i    (next2[start_class_i[s]]),
+        .stage_valid_i    (stage_req_valid[s]),
+        .stage_ready_o    (stage_req_ready[s]),
+        .stage_req_i      (stage_req[s]),
+        .stage_tag_i      (stage_req_tag[s]),
+        .stage_rsp_valid_o(stage_rsp_valid[s]),
+        .stage_rsp_tag_o  (stage_rsp_tag[s]),
+        .stage_rsp_row_o  (stage_rsp_row[s]),
+        .rd_valid_o       (rd_valid_o[s]),
+        .rd_ready_i       (rd_ready_i[s]),
+        .rd_req_o         (rd_req_o[s]),
+        .rd_rsp_valid_i   (rd_rsp_valid_i[s]),
+        .rd_rsp_row_i     (rd_rsp_row_i[s]),
+        .cell_valid_o     (cell_valid[s]),
+        .cell_ready_i     (cell_ready[s]),
+        .cell_row_o       (cell_row[s])
+    );
+
+    bj_tx_fetch u_fetch (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .start_i      (start_i[s]),
+        .start_class_i(start_class_i[s]),
+        .start_cells_i(start_desc[s].cells),
+        .stage_valid_o(fetch_valid[s]),
+        .stage_tag_o  (fetch_tag[s]),
+        .stage_done_o (fetch_done[s]),
+        .stage_grant_i(fetch_grant[s]),
+        .stage_row_i  (fetch_row),
+        .cell_valid_i (cell_valid[s]),
+        .cell_ready_o (cell_ready[s]),
+        .cell_row_i   (cell_row[s]),
+        .beat_valid_o (beat_valid[s]),
+        .beat_ready_i (beat_ready[s]),
+        .beat_o       (beat[s]),
+        .beat_first_o (beat_first[s]),
+        .need_peek_i  (need_peek[s]),
+        .beat_peek_o  (beat_peek[s]),
+        .head_ts_o    (head_ts[s]),
+        .head_err_o   (head_err[s])
+    );
+
+    bj_tx_editor u_editor (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .start_i      (start_i[s]),
+        .start_edit_i (start_desc[s].edit),
+        .start_len_i  (start_desc[s].len),
+        .start_vid_i  (start_desc[s].vid),
+        .start_pcp_i  (start_desc[s].pcp),
+        .head_err_i   (head_err[s]),
+        .block_first_i(block_first[s]),
+        .beat_valid_i (beat_valid[s]),
+        .beat_ready_o (beat_ready[s]),
+        .beat_i       (beat[s]),
+        .beat_first_i (beat_first[s]),
+        .beat_peek_i  (beat_peek[s]),
+        .need_peek_o  (need_peek[s]),
+        .tx_valid_o   (tx_valid_o[s]),
+        .tx_ready_i   (tx_ready_i[s]),
+        .tx_beat_o    (tx_beat_o[s]),
+        .frame_o      (tx_frame_o[s]),
+        .done_o       (done[s])
+    );
+
+    // Host sideband of the frame in progress
+    if (PORT == MGMT_PORT) begin : g_host
+      assign tx_host_o[s].ts = head_ts[s];
+      assign tx_host_o[s].port = port_of(desc_q[s].stream);
+      assign tx_host_o[s].tclass = desc_q[s].qclass;
+      assign tx_host_o[s].reason = desc_q[s].reason;
+    end else begin : g_no_host
+      logic unused_host;
+      assign unused_host  = ^{desc_q[s], head_ts[s]};
+      assign tx_host_o[s] = '0;
+    end
+
+    `BJ_ASSERT(AdapterStartIdle, start_i[s] |-> !busy_q[s])
+    `BJ_ASSERT(AdapterDoneBusy, done[s] |-> busy_q[s])
+  end
+
+  // Side state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q        <= '0;
+      class_q       <= '0;
+      desc_q        <= '0;
+      exp_pending_q <= 1'b0;
+    end else begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (start_i[s]) begin
+          busy_q[s]  <= 1'b1;
+          class_q[s] <= start_class_i[s];
+          desc_q[s]  <= start_desc[s];
+        end else if (done[s]) begin
+          busy_q[s] <= 1'b0;
+        end
+      end
+      if (start_i[SIDE_EXP]) exp_pending_q <= 1'b1;
+      else if (tx_frame_o[SIDE_EXP]) exp_pending_q <= 1'b0;
+    end
+  end
+
+  assign busy_o = busy_q;
+  assign busy_class_o = class_q;
+  assign exp_pending_o = exp_pending_q && !tx_frame_o[SIDE_EXP];
+
+  `BJ_ASSERT(AdapterFramePulse, tx_frame_o[SIDE_EXP] |-> tx_valid_o[SIDE_EXP] && exp_pending_q)
+  `BJ_ASSERT(AdapterPendingBusy, exp_pending_q |-> busy_q[SIDE_EXP])
+
+endmodule

@@ -1,0 +1,289 @@
+// Tag edits and FCS of one transmit side. The shaping stage turns each raw
+// beat into a beat of the edited body. A push moves the data four octets back
+// using the previous beat, a pop moves it four octets forward using the first
+// octets of the next beat, and a popped frame is padded to 60 octets. The FCS
+// stage computes the new CRC and appends it, which can take one beat more than
+// the body. Unedited frames pass through with their own FCS.
+
+`include "bj_assert.svh"
+
+module bj_tx_editor
+  import bj_pkg::*;
+(
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 start_i,
+    input  bj_edit_e             start_edit_i,
+    input  logic     [LEN_W-1:0] start_len_i,
+    input  logic     [VID_W-1:0] start_vid_i,
+    input  logic     [PCP_W-1:0] start_pcp_i,
+    input  logic                 head_err_i,
+    // Holds back the first beat of a frame
+    input  logic                 block_first_i,
+    // Raw beats
+    input  logic                 beat_valid_i,
+    output logic                 beat_ready_o,
+    input  bj_beat_t             beat_i,
+    input  logic                 beat_first_i,
+    input  logic     [     31:0] beat_peek_i,
+    output logic                 need_peek_o,
+    // MAC service transmit
+    output logic                 tx_valid_o,
+    input  logic                 tx_ready_i,
+    output bj_beat_t             tx_beat_o,
+    output logic                 frame_o,
+    output logic                 done_o
+);
+
+  localparam int OctetW = $clog2(KEEP_W + 1);
+  localparam int WordW = DATA_W / 4;
+  localparam logic [LEN_W-1:0] PopPadBelow = LEN_W'(PAD_OCTETS + 8);
+
+  // Frame settings
+  bj_edit_e edit_q;
+  logic [VID_W-1:0] vid_q;
+  logic [PCP_W-1:0] pcp_q;
+  logic [LEN_W-1:0] rem_q;
+  logic [LEN_W-1:0] real_q;
+  logic [WordW-1:0] prev_q;
+  logic first_pending_q;
+  logic raw_end_q;
+  logic out_end_q;
+
+  // Shaping stage output
+  logic s1_valid_q;
+  bj_beat_t s1_beat_q;
+  logic s1_edited_q;
+  logic s1_first_q;
+  logic [OctetW-1:0] s1_count_q;
+
+  // FCS stage output
+  logic out_valid_q;
+  bj_beat_t out_beat_q;
+  logic [31:0] crc_q;
+  logic spill_valid_q;
+  bj_beat_t spill_q;
+  logic frame_q;
+
+  logic s1_free;
+  logic raw_last;
+  logic out_last;
+  logic raw_fire;
+  logic emit;
+  logic edited;
+  logic [DATA_W-1:0] shaped;
+  logic [LEN_W-1:0] real_limit;
+  bj_beat_t emit_beat;
+  logic [OctetW-1:0] emit_count;
+  logic [LEN_W-1:0] rem_next;
+  logic [LEN_W-1:0] real_next;
+  logic [15:0] tci;
+
+  logic out_free;
+  logic s2_take;
+  logic spill_send;
+  logic [31:0] crc_in;
+  logic [31:0] crc_next;
+  logic [31:0] fcs;
+  logic [DATA_W-1:0] fcs_shifted;
+  bj_beat_t fcs_beat;
+  bj_beat_t fcs_spill;
+  logic fcs_spills;
+
+  assign edited = edit_q != EDIT_KEEP;
+  assign tci = {pcp_q, 1'b0, vid_q};
+  assign s1_free = !s1_valid_q || s2_take;
+  assign beat_ready_o = s1_free;
+  assign raw_fire = beat_valid_i && beat_ready_o;
+  assign need_peek_o = edit_q == EDIT_POP;
+
+  // Body octets of this beat
+  always_comb begin
+    shaped = beat_i.data;
+    emit   = raw_fire;
+    case (edit_q)
+      EDIT_PUSH: begin
+        if (beat_first_i) shaped = {tci[7:0], tci[15:8], 8'h00, 8'h81, beat_i.data[3*WordW-1:0]};
+        else shaped = {beat_i.data[3*WordW-1:0], prev_q};
+      end
+      EDIT_POP: begin
+        if (!beat_first_i) shaped[3*WordW-1:0] = beat_i.data[DATA_W-1:WordW];
+        shaped[DATA_W-1-:WordW] = beat_peek_i;
+        emit = raw_fire && rem_q != '0;
+      end
+      EDIT_REWRITE: begin
+        if (beat_first_i) begin
+          shaped[119:112] = {beat_i.data[119:116], vid_q[11:8]};
+          shaped[127:120] = vid_q[7:0];
+        end
+        emit = raw_fire && rem_q != '0;
+      end
+      default: ;
+    endcase
+  end
+
+  assign real_limit = edit_q == EDIT_POP ? real_q : rem_q;
+  assign emit_count = rem_q >= LEN_W'(KEEP_W) ? OctetW'(KEEP_W) : OctetW'(rem_q);
+  assign rem_next   = rem_q >= LEN_W'(KEEP_W) ? rem_q - LEN_W'(KEEP_W) : '0;
+  assign real_next  = real_q >= LEN_W'(KEEP_W) ? real_q - LEN_W'(KEEP_W) : '0;
+
+  always_comb begin
+    emit_beat = beat_i;
+    if (edited) begin
+      for (int i = 0; i < KEEP_W; i++) begin
+        emit_beat.keep[i] = LEN_W'(i) < rem_q;
+        emit_beat.data[i*8+:8] = LEN_W'(i) < real_limit ? shaped[i*8+:8] : 8'h00;
+      end
+      emit_beat.last = rem_q <= LEN_W'(KEEP_W);
+      emit_beat.err  = head_err_i;
+    end
+  end
+
+  // Shaping stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edit_q          <= EDIT_KEEP;
+      vid_q           <= '0;
+      pcp_q           <= '0;
+      rem_q           <= '0;
+      real_q          <= '0;
+      first_pending_q <= 1'b0;
+      s1_valid_q      <= 1'b0;
+      s1_edited_q     <= 1'b0;
+      s1_first_q      <= 1'b0;
+      s1_count_q      <= '0;
+    end else if (start_i) begin
+      edit_q          <= start_edit_i;
+      vid_q           <= start_vid_i;
+      pcp_q           <= start_pcp_i;
+      first_pending_q <= 1'b1;
+      real_q          <= start_len_i - LEN_W'(8);
+      case (start_edit_i)
+        EDIT_PUSH: rem_q <= start_len_i;
+        EDIT_POP: rem_q <= start_len_i < PopPadBelow ? LEN_W'(PAD_OCTETS) : start_len_i - LEN_W'(8);
+        default: rem_q <= start_len_i - LEN_W'(4);
+      endcase
+    end else begin
+      if (emit && edited) begin
+        rem_q  <= rem_next;
+        real_q <= real_next;
+      end
+
+      if (emit) begin
+        first_pending_q <= 1'b0;
+        s1_valid_q      <= 1'b1;
+        s1_edited_q     <= edited;
+        s1_first_q      <= first_pending_q;
+        s1_count_q      <= emit_count;
+      end else if (s2_take) begin
+        s1_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (raw_fire) prev_q <= beat_i.data[DATA_W-1-:WordW];
+    if (emit) s1_beat_q <= emit_beat;
+  end
+
+  // FCS stage
+  assign out_free = !out_valid_q || tx_ready_i;
+  assign spill_send = spill_valid_q && out_free;
+  assign s2_take = s1_valid_q && out_free && !spill_valid_q && !(s1_first_q && block_first_i);
+  assign crc_in = s1_first_q ? CRC_SEED : crc_q;
+
+  bj_crc32 #(
+      .OCTETS(KEEP_W)
+  ) u_crc (
+      .crc_i (crc_in),
+      .data_i(s1_beat_q.data),
+      .keep_i(s1_beat_q.keep),
+      .crc_o (crc_next)
+  );
+
+  assign fcs = ~crc_next;
+  assign fcs_shifted = DATA_W'({96'd0, fcs} << {s1_count_q, 3'b000});
+  assign fcs_spills = s1_count_q > OctetW'(KEEP_W - 4);
+
+  always_comb begin
+    fcs_beat  = s1_beat_q;
+    fcs_spill = '0;
+    if (s1_edited_q) begin
+      fcs_beat.last = 1'b0;
+      fcs_beat.err  = 1'b0;
+      if (s1_beat_q.last) begin
+        fcs_beat.data = s1_beat_q.data | fcs_shifted;
+        fcs_beat.last = !fcs_spills;
+        fcs_beat.err  = !fcs_spills && s1_beat_q.err;
+        for (int i = 0; i < KEEP_W; i++) begin
+          fcs_beat.keep[i] = OctetW'(i) < s1_count_q + OctetW'(4) || fcs_spills;
+        end
+        fcs_spill.data = DATA_W'(fcs >> {OctetW'(KEEP_W) - s1_count_q, 3'b000});
+        for (int i = 0; i < KEEP_W; i++) begin
+          fcs_spill.keep[i] = OctetW'(i) + OctetW'(KEEP_W - 4) < s1_count_q;
+        end
+        fcs_spill.last = 1'b1;
+        fcs_spill.err  = s1_beat_q.err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q   <= 1'b0;
+      out_beat_q    <= '0;
+      crc_q         <= '0;
+      spill_valid_q <= 1'b0;
+      spill_q       <= '0;
+      frame_q       <= 1'b0;
+    end else begin
+      frame_q <= s2_take && s1_first_q;
+      if (spill_send) begin
+        out_valid_q   <= 1'b1;
+        out_beat_q    <= spill_q;
+        spill_valid_q <= 1'b0;
+      end else if (s2_take) begin
+        out_valid_q <= 1'b1;
+        out_beat_q  <= fcs_beat;
+        crc_q       <= crc_next;
+        if (s1_edited_q && s1_beat_q.last && fcs_spills) begin
+          spill_valid_q <= 1'b1;
+          spill_q       <= fcs_spill;
+        end
+      end else if (out_free) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign tx_valid_o = out_valid_q;
+  assign tx_beat_o = out_beat_q;
+  assign frame_o = frame_q;
+  // The side is free once the last beat has left and the raw frame is used up. A
+  // trailing raw beat that holds only the old FCS can still be in flight.
+  assign raw_last = raw_fire && beat_i.last;
+  assign out_last = out_valid_q && tx_ready_i && out_beat_q.last;
+  assign done_o = (out_last && (raw_end_q || raw_last)) || (raw_last && out_end_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_end_q <= 1'b0;
+      out_end_q <= 1'b0;
+    end else if (start_i) begin
+      raw_end_q <= 1'b0;
+      out_end_q <= 1'b0;
+    end else begin
+      if (raw_last) raw_end_q <= 1'b1;
+      if (out_last) out_end_q <= 1'b1;
+    end
+  end
+
+  `BJ_ASSERT(EditTxStable, tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(tx_beat_o))
+  `BJ_ASSERT(EditKeepContiguous, tx_valid_o |-> ((tx_beat_o.keep + 1'b1) & tx_beat_o.keep) == '0)
+  `BJ_ASSERT(EditKeepFullBeforeLast, tx_valid_o && !tx_beat_o.last |-> &tx_beat_o.keep)
+  `BJ_ASSERT(EditStartIdle, start_i |-> !s1_valid_q && !out_valid_q && !spill_valid_q)
+  `BJ_ASSERT(EditBodyEndsWithFrame,
+             raw_fire && beat_i.last && edited |-> emit ? rem_next == '0 : rem_q == '0)
+  `BJ_ASSERT_KNOWN(EditValidKnown, tx_valid_o)
+
+endmodule
