@@ -290,7 +290,10 @@ The copy is dropped (``TAIL_DROP[c]`` of the egress port) when the queue would
 then hold more than ``QUEUE_CELL_THRESHOLD[c]`` cells or
 ``QUEUE_FRAME_THRESHOLD[c]`` frames, or when the descriptor pool can't hold
 every copy. A frame with no copy left is discarded (``COMMIT_COUNT[QUEUE]``).
-The descriptor pool holds 16,384 copies.
+The descriptor pool has 16,384 entries. Each of the 72 queues keeps one
+empty entry as its tail, so up to 16,312 copies can be queued and
+``FREE_DESC`` reads 16,312 when every queue is empty. A popped entry returns
+to the pool within 72 cycles.
 
 Transmission
 ------------
@@ -705,7 +708,7 @@ Limits
    * - Cell buffer
      - 16,384 cells of 64 octets
    * - Descriptor pool
-     - 16,384 queued copies
+     - 16,312 queued copies (16,384 entries less one tail per queue)
    * - Frames awaiting commit per receive context
      - 8
    * - VLAN table

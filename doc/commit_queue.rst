@@ -1,0 +1,181 @@
+Commit stage and queue manager
+==============================
+
+A received frame reaches the commit stage twice: once as its forwarding
+result and once as its end record from the receive adapter. Commit pairs the
+two, decides whether the frame is kept, and hands good frames to the queue
+manager, which places one descriptor per egress copy on the class queues.
+Rejected frames go to the discard engine of the buffer manager.
+
+Commit stage
+------------
+
+Each of the 18 receive contexts has a result FIFO and an end-record FIFO of
+``COMMIT_DEPTH`` (8) entries each (``bj_commit_context``). Neither FIFO has a
+ready signal. The adapter stops accepting frames while its count of headers
+sent less retires equals ``COMMIT_DEPTH``, so a push into a full FIFO is an
+assertion failure, not a stall. Results and end records of one context arrive
+in order, so the two FIFO heads always belong to the same frame, and we
+assert that their tags match.
+
+A context is ready when both FIFOs hold an entry. A round-robin arbiter takes
+one ready context per cycle into the frame register, from where the frame
+leaves in one of two ways.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition, checked in this order
+     - Outcome
+   * - ``end.err`` is not ``RXERR_NONE``
+     - discard, ``DROP_RX_ERROR``
+   * - ``res.drop`` is not ``DROP_NONE``
+     - discard with that cause
+   * - ``res.dest`` is zero
+     - discard, ``DROP_NO_DEST``
+   * - otherwise
+     - enqueue request to the queue manager
+
+The enqueue request carries the descriptor (head cell, length, cell count,
+stream, tag, classes, VID, PCP, reason, cut-through flag and timestamp
+request) with ``dest`` and the per-port edits. Fanout and edit of each copy
+are filled in by the queue manager. Exactly one cycle after the handshake the
+queue manager answers with the accept mask. A non-zero mask retires the frame
+as enqueued. An all-zero mask turns it into a discard with ``DROP_QUEUE``.
+
+Discards (``bj_disc_req_t``) pass through a two-entry FIFO. When it is full
+the frame register holds its frame, and the arbiter takes nothing new. Because
+a refused enqueue must be written into that FIFO in the cycle its answer
+arrives, an enqueue is only offered while the FIFO has a free slot beyond the
+one a pending answer may need. Once offered, the request stays valid and
+stable until it is taken.
+
+Every outcome retires the frame. At most one outcome happens per cycle,
+because a discard from the frame register waits in the cycle an answer is
+due. The outcome is registered, so ``retire_o`` and ``stat_o`` pulse one
+cycle after the discard push or the answer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Meaning
+   * - ``retire_o[s]``
+     - one pulse per frame of stream s enqueued or discarded
+   * - ``pending_o[s]``
+     - results received for stream s less frames retired, lowered in the same
+       cycle as the retire pulse
+   * - ``stat_o``
+     - ``valid``, ``enqueued`` and the drop cause of that outcome
+
+A unicast stream of good frames leaves at one per cycle. A discard that
+follows an enqueue loses one cycle.
+
+Queue manager
+-------------
+
+There are 72 queues, one per port and class (queue index ``8 * port +
+class``), all linked lists over one pool of ``NUM_DESC`` entries. An entry row
+(``bj_ram_tp``) holds a descriptor and the index of the next entry. Each
+queue (``bj_qm_queue``) keeps its head and tail index, its frame and cell
+counts and its head descriptor in flops.
+
+Entries and lists
+~~~~~~~~~~~~~~~~~
+
+The tail entry of every queue is an empty placeholder. To link a copy, we
+write the copy's descriptor together with a newly allocated entry as ``next``
+into the tail row, and the new entry becomes the tail. A link is therefore one
+full-row write and never has to read or patch the previous row. After reset
+queue q owns entry q as its tail, so 72 entries are never free and the idle
+free count is ``NUM_DESC - 72`` (16,312).
+
+Free entries come from ``bj_qm_free``. Entries never used since reset are
+handed out by a bump pointer starting at 72, and returned entries go through
+a FIFO in a second ``bj_ram_tp``. A four-entry flop FIFO in front keeps one
+entry ready every cycle. Nothing has to be initialized, and ``init_done_o``
+rises in the first cycle after reset.
+
+Enqueue
+~~~~~~~
+
+The whole admission decision is made in the handshake cycle. A copy to port p
+is a candidate when p is in ``dest`` and queue (p, ``qclass``) passes both
+thresholds:
+
+* cells in the queue + ``desc.cells`` <= ``queue_cell_threshold[qclass]``,
+* frames in the queue + 1 <= ``queue_frame_threshold[qclass]``.
+
+The candidates are accepted only if their number fits in the available
+entries, which are the free entries less those already promised to copies
+still waiting to be linked. Otherwise every copy of that frame is refused.
+The accept set, and with it the fanout, is final at this point, and the
+available count is lowered by the fanout right away. Queue counts also
+include accepted copies that are not yet linked, so the next check sees them.
+Every refused copy pulses ``tail_drop_o[p][qclass]`` together with the
+answer.
+
+Accepted copies are linked one per cycle, lowest port first, from a link
+register that holds the frame. ``enq_ready_o`` is low only while that
+register holds more than one copy still to link, so unicast frames are taken
+every cycle and a frame with n copies holds off the next one for n - 1
+cycles.
+
+Head caches and refills
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A copy linked into a queue with nothing cached and nothing in RAM goes
+straight into the head cache. Otherwise the cache is refilled from the head
+row. One arbiter over all 72 queues grants one service per cycle, and a
+grant does two things: it reads the head row if the queue's cache is empty,
+and it writes the queue's last popped entry into the free FIFO. The row
+arrives one cycle after the read, is placed in the cache, and its ``next``
+becomes the new head.
+
+A pop (``pop_i`` while ``head_valid_o``) clears the cache and parks the
+popped entry in the queue until its next grant. While an entry is parked the
+queue takes no copy straight into its cache, so it never parks more than one.
+A popped head is replaced three cycles later at the earliest. Because of the
+single read port the whole block refills at most one head per cycle, so a
+full pool drains in about ``NUM_DESC`` cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status output
+     - Meaning
+   * - ``queue_frames_o[p][c]``
+     - accepted copies of queue (p, c) not yet popped
+   * - ``free_desc_o``
+     - entries available to the enqueue check (free, not promised). Popped
+       entries are counted again once their grant returns them.
+   * - ``tail_drop_o[p][c]``
+     - one pulse per refused copy, one cycle after the handshake
+
+Checks
+------
+
+The RTL asserts the FIFO bounds and tag pairing of every context, the
+stability of the enqueue and discard requests, exactly one answer per
+enqueue, one outcome per cycle, and in the queue manager that every entry is
+accounted for::
+
+    available + queued + parked + 72 == NUM_DESC
+
+together with the free list holding exactly the available plus the promised
+entries, and counts that never go below zero. Simulation builds
+(``BJ_ASSERT_ON``) also keep a shadow state for every entry (free, tail,
+queued, returning) and a sequence number for every linked copy. A link must
+take a free entry and write a tail, a return must free a popped entry, and
+each queue must pop its copies in sequence.
+
+``tb_commit`` drives results and end records in random order and timing on
+all contexts within the adapter's credit, with receive errors, drop causes,
+random accept masks (all-zero included) and back-pressure on both outputs.
+It checks every enqueue request, discard, retire pulse, statistic and pending
+count against its own model. ``tb_queue_manager`` runs unicast and multicast
+traffic with random pops against tight thresholds, fills the pool with
+unicast frames at one per cycle, sends multicast into the nearly empty pool,
+and drains. It checks accept masks, tail drops, FIFO order and the contents
+of every head (fanout and edit included), the frame counts, and that every
+entry is free again at idle.

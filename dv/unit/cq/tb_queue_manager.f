@@ -1,0 +1,3 @@
+-f rtl/common/bj_common.f
+-f rtl/cq/bj_cq.f
+dv/unit/cq/tb_queue_manager.sv

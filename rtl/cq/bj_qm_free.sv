@@ -1,0 +1,114 @@
+// Free entries of the descriptor pool. Entries never used yet come from a
+// bump pointer and returned ones from a FIFO in RAM, so nothing needs
+// initializing. A short flop FIFO in front hands out one entry per cycle.
+
+`include "bj_assert.svh"
+
+module bj_qm_free
+  import bj_pkg::*;
+#(
+    parameter int FIRST_FREE = 0
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    // Returned entries
+    input  logic                  return_i,
+    input  logic [DESC_IDX_W-1:0] return_entry_i,
+    // Entries handed out
+    output logic                  alloc_valid_o,
+    input  logic                  alloc_take_i,
+    output logic [DESC_IDX_W-1:0] alloc_entry_o,
+    // Free entries held in any stage
+    output logic [DESC_CNT_W-1:0] free_o
+);
+
+  localparam int AheadDepth = 4;
+  localparam int AheadCountW = $clog2(AheadDepth + 1);
+
+  logic [DESC_CNT_W-1:0] bump_q;
+  logic [DESC_IDX_W-1:0] write_ptr_q;
+  logic [DESC_IDX_W-1:0] read_ptr_q;
+  logic [DESC_CNT_W-1:0] stored_q;
+  logic fetch_q;
+  logic fetch_bump_q;
+  logic [DESC_IDX_W-1:0] fetch_entry_q;
+  logic [DESC_IDX_W-1:0] ram_entry;
+  logic [AheadCountW-1:0] ahead_count;
+  logic ahead_in_ready;
+  logic bump_left;
+  logic fetch;
+  logic fetch_bump;
+  logic fetch_ram;
+
+  // Fetch one entry per cycle while the ahead FIFO has room
+  assign bump_left = bump_q != DESC_CNT_W'(NUM_DESC);
+  assign fetch = (32'(ahead_count) + 32'(fetch_q) < AheadDepth) && (bump_left || stored_q != '0);
+  assign fetch_bump = fetch && bump_left;
+  assign fetch_ram = fetch && !bump_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bump_q <= DESC_CNT_W'(FIRST_FREE);
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      stored_q <= '0;
+      fetch_q <= 1'b0;
+      fetch_bump_q <= 1'b0;
+      fetch_entry_q <= '0;
+    end else begin
+      if (fetch_bump) bump_q <= bump_q + 1'b1;
+      if (return_i) write_ptr_q <= write_ptr_q + 1'b1;
+      if (fetch_ram) read_ptr_q <= read_ptr_q + 1'b1;
+      stored_q <= stored_q + DESC_CNT_W'(return_i) - DESC_CNT_W'(fetch_ram);
+      fetch_q <= fetch;
+      fetch_bump_q <= fetch_bump;
+      fetch_entry_q <= DESC_IDX_W'(bump_q);
+    end
+  end
+
+  // Returned entries; a read never meets a write of the same slot because
+  // only slots written in earlier cycles are counted in stored_q
+  bj_ram_tp #(
+      .DEPTH(NUM_DESC),
+      .WIDTH(DESC_IDX_W)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (return_i),
+      .waddr_i(write_ptr_q),
+      .wdata_i(return_entry_i),
+      .re_i   (fetch_ram),
+      .raddr_i(read_ptr_q),
+      .rdata_o(ram_entry)
+  );
+
+  // Entries ready to hand out
+  bj_fifo #(
+      .WIDTH(DESC_IDX_W),
+      .DEPTH(AheadDepth)
+  ) u_ahead (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (fetch_q),
+      .in_ready_o (ahead_in_ready),
+      .in_data_i  (fetch_bump_q ? fetch_entry_q : ram_entry),
+      .out_valid_o(alloc_valid_o),
+      .out_ready_i(alloc_take_i),
+      .out_data_o (alloc_entry_o),
+      .count_o    (ahead_count)
+  );
+
+  assign free_o = DESC_CNT_W'(NUM_DESC) - bump_q + stored_q + DESC_CNT_W'(ahead_count) +
+      DESC_CNT_W'(fetch_q);
+
+  // Checks
+  `BJ_ASSERT(AheadHasRoom, fetch_q |-> ahead_in_ready)
+  `BJ_ASSERT(TakeWhenValid, alloc_take_i |-> alloc_valid_o)
+  `BJ_ASSERT(BumpInRange, 32'(bump_q) <= NUM_DESC)
+  `BJ_ASSERT(StoredInRange, 32'(stored_q) <= NUM_DESC)
+  `BJ_ASSERT(FreeInRange, 32'(free_o) <= NUM_DESC)
+  `BJ_ASSERT(ReturnNotFromBump, return_i |-> 32'(return_entry_i) < 32'(bump_q))
+  `BJ_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
+
+endmodule

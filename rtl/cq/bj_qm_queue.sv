@@ -1,0 +1,170 @@
+// State of one class queue: head and tail entry, frame and cell counts, the
+// head cache and one returned entry waiting for the free list. The tail entry
+// is always an empty placeholder, so a link writes one whole row and never
+// reads back the previous one.
+
+`include "bj_assert.svh"
+
+module bj_qm_queue
+  import bj_pkg::*;
+#(
+    parameter int INIT_TAIL = 0
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    // Enqueue check
+    input  logic                         accept_i,
+    input  logic     [FRAME_CELLS_W-1:0] accept_cells_i,
+    // Link of one copy behind the tail
+    input  logic                         link_i,
+    input  logic     [   DESC_IDX_W-1:0] link_entry_i,
+    input  bj_desc_t                     link_desc_i,
+    output logic                         link_to_cache_o,
+    output logic     [   DESC_IDX_W-1:0] tail_o,
+    // Service: refill read and entry return
+    output logic                         service_req_o,
+    output logic                         refill_o,
+    input  logic                         service_gnt_i,
+    output logic     [   DESC_IDX_W-1:0] head_o,
+    output logic                         return_valid_o,
+    output logic     [   DESC_IDX_W-1:0] return_entry_o,
+    input  logic                         fill_i,
+    input  bj_desc_t                     fill_desc_i,
+    input  logic     [   DESC_IDX_W-1:0] fill_next_i,
+    // Head cache
+    output logic                         head_valid_o,
+    output bj_desc_t                     head_desc_o,
+    output logic     [DESC_IDX_W-1:0]    head_entry_o,
+    input  logic                         pop_i,
+    // Counts
+    output logic     [   DESC_CNT_W-1:0] frames_o,
+    output logic     [   CELL_CNT_W-1:0] cells_o
+);
+
+  logic [DESC_IDX_W-1:0] head_q, head_d;
+  logic [DESC_IDX_W-1:0] tail_q, tail_d;
+  logic [DESC_CNT_W-1:0] frames_q, frames_d;
+  logic [CELL_CNT_W-1:0] cells_q, cells_d;
+  logic cache_valid_q, cache_valid_d;
+  bj_desc_t cache_desc_q, cache_desc_d;
+  logic [DESC_IDX_W-1:0] cache_entry_q, cache_entry_d;
+  logic reading_q, reading_d;
+  logic return_valid_q, return_valid_d;
+  logic [DESC_IDX_W-1:0] return_entry_q, return_entry_d;
+  logic pop;
+  logic in_ram;
+
+  assign pop = pop_i && cache_valid_q;
+  assign in_ram = head_q != tail_q;
+
+  // A pending return keeps new copies out of the cache, so a queue never
+  // holds more than one returned entry
+  assign link_to_cache_o = !cache_valid_q && !in_ram && !return_valid_q;
+  assign refill_o = !cache_valid_q && !reading_q && in_ram;
+  assign service_req_o = refill_o || return_valid_q;
+
+  always_comb begin
+    head_d = head_q;
+    tail_d = tail_q;
+    cache_valid_d = cache_valid_q;
+    cache_desc_d = cache_desc_q;
+    cache_entry_d = cache_entry_q;
+    reading_d = reading_q;
+    return_valid_d = return_valid_q;
+    return_entry_d = return_entry_q;
+
+    // Service grant
+    if (service_gnt_i) begin
+      if (refill_o) reading_d = 1'b1;
+      return_valid_d = 1'b0;
+    end
+
+    // Refill data
+    if (fill_i) begin
+      cache_valid_d = 1'b1;
+      cache_desc_d = fill_desc_i;
+      cache_entry_d = head_q;
+      head_d = fill_next_i;
+      reading_d = 1'b0;
+    end
+
+    // Link
+    if (link_i) begin
+      tail_d = link_entry_i;
+      if (link_to_cache_o) begin
+        cache_valid_d = 1'b1;
+        cache_desc_d = link_desc_i;
+        cache_entry_d = tail_q;
+        head_d = link_entry_i;
+      end
+    end
+
+    // Pop
+    if (pop) begin
+      cache_valid_d  = 1'b0;
+      return_valid_d = 1'b1;
+      return_entry_d = cache_entry_q;
+    end
+  end
+
+  always_comb begin
+    frames_d = frames_q + DESC_CNT_W'(accept_i) - DESC_CNT_W'(pop);
+    cells_d  = cells_q;
+    if (accept_i) cells_d = cells_d + CELL_CNT_W'(accept_cells_i);
+    if (pop) cells_d = cells_d - CELL_CNT_W'(cache_desc_q.cells);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= DESC_IDX_W'(INIT_TAIL);
+      tail_q <= DESC_IDX_W'(INIT_TAIL);
+      frames_q <= '0;
+      cells_q <= '0;
+      cache_valid_q <= 1'b0;
+      cache_entry_q <= '0;
+      reading_q <= 1'b0;
+      return_valid_q <= 1'b0;
+      return_entry_q <= '0;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+      frames_q <= frames_d;
+      cells_q <= cells_d;
+      cache_valid_q <= cache_valid_d;
+      cache_entry_q <= cache_entry_d;
+      reading_q <= reading_d;
+      return_valid_q <= return_valid_d;
+      return_entry_q <= return_entry_d;
+    end
+  end
+
+  // Descriptor flops need no reset, the valid bit guards them
+  always_ff @(posedge clk_i) begin
+    cache_desc_q <= cache_desc_d;
+  end
+
+  assign tail_o = tail_q;
+  assign head_o = head_q;
+  assign return_valid_o = return_valid_q;
+  assign return_entry_o = return_entry_q;
+  assign head_valid_o = cache_valid_q;
+  assign head_desc_o = cache_desc_q;
+  assign head_entry_o = cache_entry_q;
+  assign frames_o = frames_q;
+  assign cells_o = cells_q;
+
+  // Checks
+  `BJ_ASSERT(GrantOnRequest, service_gnt_i |-> service_req_o)
+  `BJ_ASSERT(FillAfterRead, fill_i |-> reading_q && !cache_valid_q)
+  `BJ_ASSERT(ReadingHasEntries, reading_q |-> in_ram)
+  `BJ_ASSERT(ReturnOnlyWhenEmpty, return_valid_q |-> !cache_valid_q)
+  `BJ_ASSERT(PopFindsNoReturn, pop |-> !return_valid_q && !service_gnt_i && !fill_i)
+  `BJ_ASSERT(LinkNotToTail, link_i |-> link_entry_i != tail_q && link_entry_i != head_q)
+  `BJ_ASSERT(FramesNotNegative, pop |-> frames_q != '0)
+  `BJ_ASSERT(CellsNotNegative, pop |-> cells_q >= CELL_CNT_W'(cache_desc_q.cells))
+  `BJ_ASSERT(FramesCoverQueue, frames_q == '0 |-> !cache_valid_q && !in_ram)
+  `BJ_ASSERT(NoFrameOverflow, accept_i |-> frames_q != '1)
+  `BJ_ASSERT_KNOWN(HeadValidKnown, head_valid_o)
+  `BJ_ASSERT_KNOWN(ServiceReqKnown, service_req_o)
+
+endmodule
