@@ -1,0 +1,200 @@
+Buffer manager
+==============
+
+The buffer manager (``bj_buffer_manager``) owns the 16,384 cells of the shared
+buffer. A cell is 64 octets and lives in one row of one of eight single-port
+banks, and its address is ``{row, bank}`` with the bank in the low three bits.
+Every cell is in exactly one of three states: free, held by a receive context,
+or part of a frame. The unit schedules the banks, hands out free cells, counts
+reads of multicast cells, frees the cells of discarded frames and keeps the
+admission counters.
+
+.. list-table:: Submodules
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``bj_bm_bank``
+     - One bank: slot arbiter, cell RAM, read counts, free list, credits
+   * - ``bj_bm_arbiter``
+     - Slot arbitration of one bank
+   * - ``bj_bm_read_count``
+     - Read-modify-write of the per-cell read counts
+   * - ``bj_bm_free_list``
+     - Free cells of one bank
+   * - ``bj_bm_allocator``
+     - Fills the pre-allocation FIFOs of the 18 contexts
+   * - ``bj_bm_admission``
+     - Cell counters, pools, ``adm_ok`` and ``alloc_dry``
+   * - ``bj_bm_discard``
+     - Frees the cells of discarded frames
+
+Bank slots
+----------
+
+Each bank grants one op per cycle. An op is a cell write from one of the 18
+writers, a cell read from one of the 18 readers, or a discard op (a free, with
+or without a read of the row). Every request names one cell, so the eight banks
+arbitrate independently, and ``wr_ready_o`` and ``rd_ready_o`` are the
+combinational grants.
+
+The pipeline of an op granted in cycle t is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - t
+     - Arbitration and grant
+   * - t+1
+     - Cell RAM read or write, read count RAM read
+   * - t+2
+     - Read count update and write-back, free push, row leaves the RAM
+   * - t+3
+     - ``rd_rsp_valid_o`` and ``rd_rsp_row_o`` of the reader, credit to the
+       counters, chain row to the discard engine
+
+Because every read has the same latency, the responses of one stream come back
+in request order.
+
+Arbitration and wait bound
+--------------------------
+
+The requesters of a bank are split in two groups. The high group is the nine
+express readers (even streams). The low group is the nine preemptable readers,
+the 18 writers and the three discard lanes, 30 in all. Each group is
+round-robin. The high group wins the slot, except that a low request that has
+lost three cycles in a row (``Patience`` in ``bj_buffer_manager``) takes the
+fourth. That gives these bounds, counted in cycles that a request is held
+without a grant:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Longest wait
+   * - Express read
+     - 11 cycles
+   * - Preemptable read, write, discard op
+     - 119 cycles
+
+The express bound is eight other express reads and three forced low grants.
+The low bound is 29 other low grants at one per four cycles, plus three. Note
+that these are worst cases for all requesters of a group aiming at one bank. At
+the planned load of about 2.6 ops per cycle over eight banks, waits are a few
+cycles. The unit testbench checks both bounds on every handshake.
+
+Read counts
+-----------
+
+Every bank has a read count RAM (``READ_COUNT_W`` bits per cell, two-port).
+A cell write clears the count, and every read adds one. When the new count
+equals ``rd_req.fanout``, the cell is pushed back onto its bank's free list and
+one cell is credited to ``(rd_req.stream, rd_req.aclass)``. The update is a
+two-stage read-modify-write: stage 1 reads the count and stage 2 adds one and
+writes it back. A broadcast frame is read in consecutive slots of one bank, so
+the op in stage 1 reads the RAM in the same cycle as the op ahead of it writes.
+The RAM then returns the old count, and we forward the value written in the
+previous cycle when the rows match. For example, nine reads of one cell in nine
+consecutive slots give counts 1 to 9 and a single free on the ninth, where
+without forwarding the count would stop at 5 and the cell would leak. The
+count, the free and the credit all happen in the cell's own bank slot, so the
+banks never compete for the free lists or the counters.
+
+Free lists and allocation
+-------------------------
+
+Each bank keeps its free rows in two parts: a bump pointer over rows never
+handed out since reset, and a FIFO of freed rows in a two-port RAM. A
+four-entry skid buffer in front hides the RAM read latency, so a bank can give
+one cell per cycle.
+
+The allocator keeps one pre-allocation FIFO of ``PREALLOC_DEPTH`` cells per
+stream, popped by ``alloc_valid_o``, ``alloc_cell_o`` and ``alloc_ready_i``.
+Each stream points at one bank and asks it for a cell while its FIFO has room
+and the admission unit entitles it. The pointer moves to the next bank after a
+fill and skips empty banks, so a context's cells rotate over the banks. Each
+bank serves one of the streams pointing at it per cycle, round-robin, so up to
+eight fills happen per cycle.
+
+Admission
+---------
+
+The counters are ``used[s]`` (cells charged to context s), ``class_used[p][c]``
+and ``port_used[p]``. A write charges one cell to the writing stream, its port
+and ``wr_req.aclass``. A free by read count or by discard credits the stream
+and admission class named in the read or discard request, which is the class
+charged at the write because the class travels with the frame. Cells that a
+context has popped but not yet written are tracked as ``held[s]`` and are not
+charged.
+
+``adm_ok_o[s][c]`` is high when ``used[s] < reserve(s)``, or when
+``port_used[p] < adm_threshold`` of the port, ``class_used[p][c] <
+class_threshold[c]`` and the shared pool is above zero. The reserve is
+``reserve_exp`` for even streams and ``reserve_pre`` for odd ones. The shared
+pool is the free cells less the sum over all contexts of
+``max(0, reserve(s) - used[s])``. Free cells here are the cells in the bank
+free lists and in the pre-allocation FIFOs, which is also ``free_cells_o``.
+``adm_ok_o`` is registered and follows the counters by about seven cycles.
+
+The allocator uses a second pool, the fill pool, so that a context under its
+reserve can always get a cell. For it a context's cells in hand are
+``used + held`` plus the cells waiting in its pre-allocation FIFO, and the fill
+pool is the cells in the bank free lists less the sum of
+``max(0, reserve(s) - hand(s))``. A stream is entitled to a fill when its hand
+is under its reserve, or when the fill pool is above 64 cells. The margin covers
+the fills that are in flight while the registered pool catches up (six cycles at
+up to eight fills per cycle). With the margin the bank free lists always hold
+at least the unused reserves, so a suspended preemptable frame can't take the
+cells an express context needs. ``alloc_dry_o[s]`` is high when the stream's
+hand has reached its reserve and the fill pool is at or below the margin.
+
+Discard engine
+--------------
+
+A discard request carries the first three cells and the cell count. The engine
+has three lanes, and a request goes to the lowest idle lane. A lane issues one
+discard op per cycle to the bank of its next cell. Cell 0 is freed without a
+read. Cell k from 1 on is freed and also read when the frame has a cell k+2,
+because its row's ``next2`` is that cell. The lane thus keeps two reads in
+flight and frees a long frame at one cell every two cycles. A frame of up to
+three cells needs no read at all and is freed at one cell per cycle, so the
+three lanes together take one short frame per cycle, above the worst case of
+about 0.65 frames and 1.3 cells per cycle. The lane stops after ``cells`` cells.
+A discarded cell's read count is not touched, and each freed cell is credited to
+the request's stream and class.
+
+Initialization and reset
+------------------------
+
+Reset clears all control state. The free lists start full because of the bump
+pointers, and the read counts need no initialization because every write
+clears the count of its cell. ``init_done_o`` is therefore high from the second
+cycle after reset. RAM contents are not reset.
+
+Status
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Content
+   * - ``free_cells_o``
+     - Cells in the free lists and the pre-allocation FIFOs
+   * - ``ctx_used_o[s]``
+     - ``used[s]``
+   * - ``class_used_o[p][c]``
+     - ``class_used[p][c]``
+
+All three are registered. At idle with no frame in the buffer,
+``free_cells_o`` equals 16,384 less the cells the contexts hold.
+
+Assertions
+----------
+
+The unit asserts handshake stability on every interface, one op per bank and
+cycle, read counts that never pass the fanout, counters that never go negative,
+and, with ``BJ_ASSERT_ON``, a debug bitmap of free cells that catches a double
+free and a write, read or allocation of a cell in the wrong state.

@@ -1,0 +1,8 @@
+rtl/bm/bj_bm_arbiter.sv
+rtl/bm/bj_bm_free_list.sv
+rtl/bm/bj_bm_read_count.sv
+rtl/bm/bj_bm_bank.sv
+rtl/bm/bj_bm_discard.sv
+rtl/bm/bj_bm_allocator.sv
+rtl/bm/bj_bm_admission.sv
+rtl/bm/bj_buffer_manager.sv
