@@ -290,6 +290,10 @@ The copy is dropped (``TAIL_DROP[c]`` of the egress port) when the queue would
 then hold more than ``QUEUE_CELL_THRESHOLD[c]`` cells or
 ``QUEUE_FRAME_THRESHOLD[c]`` frames, or when the descriptor pool can't hold
 every copy. A frame with no copy left is discarded (``COMMIT_COUNT[QUEUE]``).
+Each receive context always holds up to three cells ahead of its next frame,
+so ``FREE_CELLS`` reads 16,330 (16,384 less 3 for each of the 18 contexts)
+when the switch is idle.
+
 The descriptor pool has 16,384 entries. Each of the 72 queues keeps one
 empty entry as its tail, so up to 16,312 copies can be queued and
 ``FREE_DESC`` reads 16,312 when every queue is empty. A popped entry returns

@@ -150,6 +150,7 @@ module bj_commit
   always_comb begin
     enq_req_o             = '0;
     enq_req_o.desc.head   = frame_end_q.cell0;
+    enq_req_o.desc.second = frame_end_q.cell1;
     enq_req_o.desc.len    = frame_end_q.len;
     enq_req_o.desc.cells  = frame_end_q.cells;
     enq_req_o.desc.stream = frame_res_q.stream;

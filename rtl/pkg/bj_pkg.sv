@@ -279,6 +279,7 @@ package bj_pkg;
   // Queue descriptor, one per queued copy
   typedef struct packed {
     bj_cell_t                 head;
+    bj_cell_t                 second;
     logic [LEN_W-1:0]         len;
     logic [FRAME_CELLS_W-1:0] cells;
     logic [FANOUT_W-1:0]      fanout;

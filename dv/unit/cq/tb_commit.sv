@@ -180,6 +180,7 @@ module tb_commit;
     check(expected_cause(f) == DROP_NONE, "bad frame offered for enqueue");
     want = '0;
     want.head = f.fin.cell0;
+    want.second = f.fin.cell1;
     want.len = f.fin.len;
     want.cells = f.fin.cells;
     want.stream = f.res.stream;
