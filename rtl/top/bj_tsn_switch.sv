@@ -1,0 +1,432 @@
+// Bojnice-TSN switch core: eight network ports and a management port around
+// a shared cell buffer. Frames are cut into cells on receive while their
+// headers pass the forwarding pipeline; commit joins the two and queues one
+// descriptor per copy, and each port's transmit side reads the cells back.
+
+`include "bj_assert.svh"
+
+module bj_tsn_switch
+  import bj_pkg::*;
+(
+    input  logic                                                          clk_i,
+    input  logic                                                          rst_ni,
+    // MAC service receive, per network port and side
+    input  logic           [NUM_NET_PORTS-1:0][NUM_SIDES-1:0]             rx_tvalid_i,
+    output logic           [NUM_NET_PORTS-1:0][NUM_SIDES-1:0]             rx_tready_o,
+    input  logic           [NUM_NET_PORTS-1:0][NUM_SIDES-1:0][DATA_W-1:0] rx_tdata_i,
+    input  logic           [NUM_NET_PORTS-1:0][NUM_SIDES-1:0][KEEP_W-1:0] rx_tkeep_i,
+    input  logic           [NUM_NET_PORTS-1:0][NUM_SIDES-1:0]             rx_tlast_i,
+    input  logic           [NUM_NET_PORTS-1:0][NUM_SIDES-1:0]             rx_tuser_i,
+    // MAC service transmit, per network port and side
+    output logic           [NUM_NET_PORTS-1:0][NUM_SIDES-1:0]             tx_tvalid_o,
+    input  logic           [NUM_NET_PORTS-1:0][NUM_SIDES-1:0]             tx_tready_i,
+    output logic           [NUM_NET_PORTS-1:0][NUM_SIDES-1:0][DATA_W-1:0] tx_tdata_o,
+    output logic           [NUM_NET_PORTS-1:0][NUM_SIDES-1:0][KEEP_W-1:0] tx_tkeep_o,
+    output logic           [NUM_NET_PORTS-1:0][NUM_SIDES-1:0]             tx_tlast_o,
+    output logic           [NUM_NET_PORTS-1:0][NUM_SIDES-1:0]             tx_tuser_o,
+    // MAC merge sublayer
+    output logic           [NUM_NET_PORTS-1:0]                            hold_req_o,
+    input  logic           [NUM_NET_PORTS-1:0]                            preempt_active_i,
+    // Management port into the switch
+    input  logic                                                          mgmt_rx_tvalid_i,
+    output logic                                                          mgmt_rx_tready_o,
+    input  logic           [  MGMT_DATA_W-1:0]                            mgmt_rx_tdata_i,
+    input  logic           [  MGMT_KEEP_W-1:0]                            mgmt_rx_tkeep_i,
+    input  logic                                                          mgmt_rx_tlast_i,
+    input  logic                                                          mgmt_rx_tuser_i,
+    input  bj_host_rx_sb_t                                                mgmt_rx_sb_i,
+    // Management port out of the switch
+    output logic                                                          mgmt_tx_tvalid_o,
+    input  logic                                                          mgmt_tx_tready_i,
+    output logic           [  MGMT_DATA_W-1:0]                            mgmt_tx_tdata_o,
+    output logic           [  MGMT_KEEP_W-1:0]                            mgmt_tx_tkeep_o,
+    output logic                                                          mgmt_tx_tlast_o,
+    output logic                                                          mgmt_tx_tuser_o,
+    output bj_host_tx_sb_t                                                mgmt_tx_sb_o,
+    // AXI4-Lite slave
+    input  logic           [  AXIL_ADDR_W-1:0]                            s_axil_awaddr_i,
+    input  logic                                                          s_axil_awvalid_i,
+    output logic                                                          s_axil_awready_o,
+    input  logic           [             31:0]                            s_axil_wdata_i,
+    input  logic           [              3:0]                            s_axil_wstrb_i,
+    input  logic                                                          s_axil_wvalid_i,
+    output logic                                                          s_axil_wready_o,
+    output logic           [              1:0]                            s_axil_bresp_o,
+    output logic                                                          s_axil_bvalid_o,
+    input  logic                                                          s_axil_bready_i,
+    input  logic           [  AXIL_ADDR_W-1:0]                            s_axil_araddr_i,
+    input  logic                                                          s_axil_arvalid_i,
+    output logic                                                          s_axil_arready_o,
+    output logic           [             31:0]                            s_axil_rdata_o,
+    output logic           [              1:0]                            s_axil_rresp_o,
+    output logic                                                          s_axil_rvalid_o,
+    input  logic                                                          s_axil_rready_i,
+    output logic                                                          irq_o,
+    // Observation of express eligibility, per network port
+    output logic           [NUM_NET_PORTS-1:0]                            exp_eligible_o
+);
+
+  // Configuration, time and initialization
+  bj_cfg_t cfg;
+  bj_time_ctl_t time_ctl;
+  bj_time_t time_now;
+  logic init_done;
+  logic bm_init_done;
+  logic fwd_init_done;
+  logic qm_init_done;
+
+  assign init_done = bm_init_done && fwd_init_done && qm_init_done;
+
+  // Receive streams, indexed 2 x port + side
+  logic [NUM_STREAMS-1:0] rx_valid;
+  logic [NUM_STREAMS-1:0] rx_ready;
+  bj_beat_t [NUM_STREAMS-1:0] rx_beat;
+  bj_host_rx_sb_t [NUM_STREAMS-1:0] rx_host;
+
+  // Buffer interfaces
+  logic [NUM_STREAMS-1:0] alloc_valid;
+  bj_cell_t [NUM_STREAMS-1:0] alloc_cell;
+  logic [NUM_STREAMS-1:0] alloc_ready;
+  logic [NUM_STREAMS-1:0] alloc_dry;
+  logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] adm_ok;
+  logic [NUM_STREAMS-1:0] wr_valid;
+  logic [NUM_STREAMS-1:0] wr_ready;
+  bj_wr_req_t [NUM_STREAMS-1:0] wr_req;
+  logic [NUM_STREAMS-1:0] rd_valid;
+  logic [NUM_STREAMS-1:0] rd_ready;
+  bj_rd_req_t [NUM_STREAMS-1:0] rd_req;
+  logic [NUM_STREAMS-1:0] rd_rsp_valid;
+  bj_cell_row_t [NUM_STREAMS-1:0] rd_rsp_row;
+  logic disc_valid;
+  logic disc_ready;
+  bj_disc_req_t disc_req;
+
+  // Headers, results and end records
+  logic [NUM_STREAMS-1:0] hdr_valid;
+  logic [NUM_STREAMS-1:0] hdr_ready;
+  bj_hdr_t [NUM_STREAMS-1:0] hdr;
+  logic res_valid;
+  bj_fwd_res_t res;
+  logic [NUM_STREAMS-1:0] end_valid;
+  bj_end_t [NUM_STREAMS-1:0] end_rec;
+  logic [NUM_STREAMS-1:0] retire;
+  logic [NUM_STREAMS-1:0][COMMIT_CNT_W-1:0] pending;
+
+  // Queues
+  logic enq_valid;
+  logic enq_ready;
+  bj_enq_req_t enq_req;
+  logic enq_rsp_valid;
+  logic [NUM_PORTS-1:0] enq_rsp_accept;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_valid;
+  bj_desc_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_desc;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pop;
+
+  // Transmit streams, indexed 2 x port + side
+  logic [NUM_STREAMS-1:0] tx_valid;
+  logic [NUM_STREAMS-1:0] tx_ready;
+  bj_beat_t [NUM_STREAMS-1:0] tx_beat;
+  bj_host_tx_sb_t [NUM_STREAMS-1:0] tx_host;
+  logic [NUM_PORTS-1:0] hold_req;
+  logic [NUM_PORTS-1:0] exp_eligible;
+
+  // Table bus
+  logic tbl_valid;
+  logic tbl_ready;
+  bj_tbl_req_t tbl_req;
+  logic tbl_rsp_valid;
+  bj_tbl_rsp_t tbl_rsp;
+
+  // Statistics and status
+  bj_rx_stat_t [NUM_STREAMS-1:0] rx_stat;
+  logic [NUM_STREAMS-1:0] tx_frame;
+  bj_commit_stat_t commit_stat;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_drop;
+  logic [CELL_CNT_W-1:0] free_cells;
+  logic [DESC_CNT_W-1:0] free_desc;
+  logic [NUM_STREAMS-1:0][CELL_CNT_W-1:0] ctx_used;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_used;
+  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][DESC_CNT_W-1:0] queue_frames;
+
+  // Management and time
+  bj_mgmt u_mgmt (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_i     (init_done),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .irq_o           (irq_o),
+      .cfg_o           (cfg),
+      .tbl_valid_o     (tbl_valid),
+      .tbl_ready_i     (tbl_ready),
+      .tbl_req_o       (tbl_req),
+      .tbl_rsp_valid_i (tbl_rsp_valid),
+      .tbl_rsp_i       (tbl_rsp),
+      .time_ctl_o      (time_ctl),
+      .time_i          (time_now),
+      .rx_stat_i       (rx_stat),
+      .tx_frame_i      (tx_frame),
+      .commit_stat_i   (commit_stat),
+      .tail_drop_i     (tail_drop),
+      .free_cells_i    (free_cells),
+      .free_desc_i     (free_desc),
+      .ctx_used_i      (ctx_used),
+      .class_used_i    (class_used),
+      .queue_frames_i  (queue_frames)
+  );
+
+  bj_time_gate u_time_gate (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .ctl_i (time_ctl),
+      .time_o(time_now)
+  );
+
+  // Network port receive interfaces
+  for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_rx_net
+    for (genvar s = 0; s < NUM_SIDES; s++) begin : g_side
+      assign rx_valid[2*p+s] = rx_tvalid_i[p][s];
+      assign rx_tready_o[p][s] = rx_ready[2*p+s];
+      assign rx_beat[2*p+s] = '{
+              data: rx_tdata_i[p][s],
+              keep: rx_tkeep_i[p][s],
+              last: rx_tlast_i[p][s],
+              err: rx_tuser_i[p][s]
+          };
+      assign rx_host[2*p+s] = '0;
+    end
+  end
+
+  // Management port receive, steered by class onto port 8's contexts
+  bj_rx_gearbox u_rx_gearbox (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_i  (init_done),
+      .cfg_i        (cfg.port[MGMT_PORT]),
+      .mgmt_tvalid_i(mgmt_rx_tvalid_i),
+      .mgmt_tready_o(mgmt_rx_tready_o),
+      .mgmt_tdata_i (mgmt_rx_tdata_i),
+      .mgmt_tkeep_i (mgmt_rx_tkeep_i),
+      .mgmt_tlast_i (mgmt_rx_tlast_i),
+      .mgmt_tuser_i (mgmt_rx_tuser_i),
+      .mgmt_sb_i    (mgmt_rx_sb_i),
+      .rx_valid_o   (rx_valid[2*MGMT_PORT+:NUM_SIDES]),
+      .rx_ready_i   (rx_ready[2*MGMT_PORT+:NUM_SIDES]),
+      .rx_beat_o    (rx_beat[2*MGMT_PORT+:NUM_SIDES]),
+      .rx_host_o    (rx_host[2*MGMT_PORT+:NUM_SIDES])
+  );
+
+  // Receive adapters
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rx
+    bj_rx_adapter #(
+        .PORT(p)
+    ) u_rx_adapter (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .init_done_i  (init_done),
+        .cfg_i        (cfg.port[p]),
+        .time_i       (time_now),
+        .rx_valid_i   (rx_valid[2*p+:NUM_SIDES]),
+        .rx_ready_o   (rx_ready[2*p+:NUM_SIDES]),
+        .rx_beat_i    (rx_beat[2*p+:NUM_SIDES]),
+        .rx_host_i    (rx_host[2*p+:NUM_SIDES]),
+        .alloc_valid_i(alloc_valid[2*p+:NUM_SIDES]),
+        .alloc_cell_i (alloc_cell[2*p+:NUM_SIDES]),
+        .alloc_ready_o(alloc_ready[2*p+:NUM_SIDES]),
+        .alloc_dry_i  (alloc_dry[2*p+:NUM_SIDES]),
+        .adm_ok_i     (adm_ok[2*p+:NUM_SIDES]),
+        .wr_valid_o   (wr_valid[2*p+:NUM_SIDES]),
+        .wr_ready_i   (wr_ready[2*p+:NUM_SIDES]),
+        .wr_req_o     (wr_req[2*p+:NUM_SIDES]),
+        .hdr_valid_o  (hdr_valid[2*p+:NUM_SIDES]),
+        .hdr_ready_i  (hdr_ready[2*p+:NUM_SIDES]),
+        .hdr_o        (hdr[2*p+:NUM_SIDES]),
+        .end_valid_o  (end_valid[2*p+:NUM_SIDES]),
+        .end_o        (end_rec[2*p+:NUM_SIDES]),
+        .retire_i     (retire[2*p+:NUM_SIDES]),
+        .stat_o       (rx_stat[2*p+:NUM_SIDES])
+    );
+  end
+
+  // Shared cell buffer
+  bj_buffer_manager u_buffer_manager (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_done_o   (bm_init_done),
+      .cfg_i         (cfg),
+      .alloc_valid_o (alloc_valid),
+      .alloc_cell_o  (alloc_cell),
+      .alloc_ready_i (alloc_ready),
+      .alloc_dry_o   (alloc_dry),
+      .adm_ok_o      (adm_ok),
+      .wr_valid_i    (wr_valid),
+      .wr_ready_o    (wr_ready),
+      .wr_req_i      (wr_req),
+      .rd_valid_i    (rd_valid),
+      .rd_ready_o    (rd_ready),
+      .rd_req_i      (rd_req),
+      .rd_rsp_valid_o(rd_rsp_valid),
+      .rd_rsp_row_o  (rd_rsp_row),
+      .disc_valid_i  (disc_valid),
+      .disc_ready_o  (disc_ready),
+      .disc_req_i    (disc_req),
+      .free_cells_o  (free_cells),
+      .ctx_used_o    (ctx_used),
+      .class_used_o  (class_used)
+  );
+
+  // Forwarding
+  bj_fwd_pipeline u_fwd_pipeline (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_o    (fwd_init_done),
+      .cfg_i          (cfg),
+      .hdr_valid_i    (hdr_valid),
+      .hdr_ready_o    (hdr_ready),
+      .hdr_i          (hdr),
+      .res_valid_o    (res_valid),
+      .res_o          (res),
+      .tbl_valid_i    (tbl_valid),
+      .tbl_ready_o    (tbl_ready),
+      .tbl_req_i      (tbl_req),
+      .tbl_rsp_valid_o(tbl_rsp_valid),
+      .tbl_rsp_o      (tbl_rsp)
+  );
+
+  // Commit
+  bj_commit u_commit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .res_valid_i     (res_valid),
+      .res_i           (res),
+      .end_valid_i     (end_valid),
+      .end_i           (end_rec),
+      .retire_o        (retire),
+      .pending_o       (pending),
+      .enq_valid_o     (enq_valid),
+      .enq_ready_i     (enq_ready),
+      .enq_req_o       (enq_req),
+      .enq_rsp_valid_i (enq_rsp_valid),
+      .enq_rsp_accept_i(enq_rsp_accept),
+      .disc_valid_o    (disc_valid),
+      .disc_ready_i    (disc_ready),
+      .disc_req_o      (disc_req),
+      .stat_o          (commit_stat)
+  );
+
+  // Class queues
+  bj_queue_manager u_queue_manager (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .init_done_o     (qm_init_done),
+      .cfg_i           (cfg),
+      .enq_valid_i     (enq_valid),
+      .enq_ready_o     (enq_ready),
+      .enq_req_i       (enq_req),
+      .enq_rsp_valid_o (enq_rsp_valid),
+      .enq_rsp_accept_o(enq_rsp_accept),
+      .head_valid_o    (head_valid),
+      .head_desc_o     (head_desc),
+      .pop_i           (pop),
+      .tail_drop_o     (tail_drop),
+      .queue_frames_o  (queue_frames),
+      .free_desc_o     (free_desc)
+  );
+
+  // Transmit ports
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tx
+    logic preempt_active;
+
+    if (p < NUM_NET_PORTS) begin : g_net
+      assign preempt_active = preempt_active_i[p];
+    end else begin : g_mgmt
+      assign preempt_active = 1'b0;
+    end
+
+    bj_tx_port #(
+        .PORT(p)
+    ) u_tx_port (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .init_done_i     (init_done),
+        .cfg_i           (cfg.port[p]),
+        .hold_i          (cfg.port[p].sw_hold),
+        .hold_req_o      (hold_req[p]),
+        .preempt_active_i(preempt_active),
+        .head_valid_i    (head_valid[p]),
+        .head_desc_i     (head_desc[p]),
+        .pop_o           (pop[p]),
+        .rd_valid_o      (rd_valid[2*p+:NUM_SIDES]),
+        .rd_ready_i      (rd_ready[2*p+:NUM_SIDES]),
+        .rd_req_o        (rd_req[2*p+:NUM_SIDES]),
+        .rd_rsp_valid_i  (rd_rsp_valid[2*p+:NUM_SIDES]),
+        .rd_rsp_row_i    (rd_rsp_row[2*p+:NUM_SIDES]),
+        .tx_valid_o      (tx_valid[2*p+:NUM_SIDES]),
+        .tx_ready_i      (tx_ready[2*p+:NUM_SIDES]),
+        .tx_beat_o       (tx_beat[2*p+:NUM_SIDES]),
+        .tx_host_o       (tx_host[2*p+:NUM_SIDES]),
+        .exp_eligible_o  (exp_eligible[p]),
+        .tx_frame_o      (tx_frame[2*p+:NUM_SIDES])
+    );
+  end
+
+  // Network port transmit interfaces
+  for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_tx_net
+    for (genvar s = 0; s < NUM_SIDES; s++) begin : g_side
+      assign tx_tvalid_o[p][s] = tx_valid[2*p+s];
+      assign tx_ready[2*p+s] = tx_tready_i[p][s];
+      assign tx_tdata_o[p][s] = tx_beat[2*p+s].data;
+      assign tx_tkeep_o[p][s] = tx_beat[2*p+s].keep;
+      assign tx_tlast_o[p][s] = tx_beat[2*p+s].last;
+      assign tx_tuser_o[p][s] = tx_beat[2*p+s].err;
+    end
+  end
+
+  assign hold_req_o = hold_req[NUM_NET_PORTS-1:0];
+  assign exp_eligible_o = exp_eligible[NUM_NET_PORTS-1:0];
+
+  // Management port transmit, both sides merged at frame boundaries
+  bj_tx_gearbox u_tx_gearbox (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_i  (init_done),
+      .tx_valid_i   (tx_valid[2*MGMT_PORT+:NUM_SIDES]),
+      .tx_ready_o   (tx_ready[2*MGMT_PORT+:NUM_SIDES]),
+      .tx_beat_i    (tx_beat[2*MGMT_PORT+:NUM_SIDES]),
+      .tx_host_i    (tx_host[2*MGMT_PORT+:NUM_SIDES]),
+      .mgmt_tvalid_o(mgmt_tx_tvalid_o),
+      .mgmt_tready_i(mgmt_tx_tready_i),
+      .mgmt_tdata_o (mgmt_tx_tdata_o),
+      .mgmt_tkeep_o (mgmt_tx_tkeep_o),
+      .mgmt_tlast_o (mgmt_tx_tlast_o),
+      .mgmt_tuser_o (mgmt_tx_tuser_o),
+      .mgmt_sb_o    (mgmt_tx_sb_o)
+  );
+
+  // Top-level checks
+  `BJ_ASSERT(TopNoRxReadyBeforeInit, !init_done |-> rx_ready == '0)
+  `BJ_ASSERT(TopNoTxValidBeforeInit, !init_done |-> tx_valid == '0)
+  `BJ_ASSERT(TopInitStays, init_done |=> init_done)
+  `BJ_ASSERT_KNOWN(TopHoldKnown, hold_req_o)
+  `BJ_ASSERT_KNOWN(TopIrqKnown, irq_o)
+
+  // The pending counts serve cut-through, which reads them once it is built
+  logic unused_pending;
+  assign unused_pending = ^pending;
+
+endmodule
