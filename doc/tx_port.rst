@@ -3,26 +3,43 @@ Transmit port
 
 Each port has one ``bj_tx_port``. It holds the transmission selection
 (``bj_tx_select``) and the transmit adapter (``bj_tx_adapter``). The adapter
-contains a staging block shared by the port (``bj_tx_stage``) and, for each
-side, a cell reader (``bj_tx_reader``), a row fetcher and beat slicer
-(``bj_tx_fetch``) and an editor (``bj_tx_editor``). Each side carries one
-frame at a time. It is busy from the cycle its frame is selected until the
-last beat has been taken and every raw beat of the frame has been used.
-Port 8 drives ``bj_tx_gearbox`` instead of a MAC.
+contains a prefetch and staging block shared by the port (``bj_tx_stage``)
+and, for each side, a cell reader (``bj_tx_reader``), a row fetcher and beat
+slicer (``bj_tx_fetch``) and an editor (``bj_tx_editor``). Each side carries
+one frame at a time. It is busy from the cycle its frame is selected until
+the last beat has been taken and every raw beat of the frame has been used.
+The next frame of a side can be selected a little earlier, as soon as only
+the last beat of the current frame is left (see below). Port 8 drives
+``bj_tx_gearbox`` instead of a MAC.
+
+We pop queue heads into the adapter ahead of time. Each class has two
+entries in the staging block, and a head goes into a free entry as soon as
+the queue shows one. So while a frame of a class is on the wire, the next one
+or two frames of that class are already popped and have their first two
+cells staged, and back-to-back frames are only limited by the side's own
+gap between frames.
 
 Selection
 ---------
 
 A class belongs to the express side when ``cfg_i.preempt[c]`` is 0 and to the
 preemptable side otherwise. In every cycle each side looks for the highest
-class that has a head, has its first cells staged, belongs to the side, passes
-the eligibility mask and is not still in progress on the other side. The side
-must be idle, and the preemptable side must also see ``hold_req_o`` low. The
-winner is popped in the same cycle. Since the side of a class is read only at
+class whose front entry (its oldest popped head) has its first cells staged,
+that belongs to the side, passes the eligibility mask and is not still in
+progress on the other side. The side must be open, and the preemptable side
+must also see ``hold_req_o`` low. A side is open when it is idle, or when its
+frame has used up every raw beat and only the last beat is left, in the
+editor's output register. Since the side of a class is read only at
 selection, a status change takes effect at the class's next frame, and the
 frame in progress finishes where it started. The check against the other side
 keeps a class in order when its status changes while one of its frames is
-still being sent.
+still being sent. It also covers the last beat of a frame left behind by an
+early start (``prev`` below).
+
+Strict priority holds at every frame start. A lower class that was staged
+long ago still loses to a higher class whose front entry is staged in the
+cycle the side becomes idle. A higher class whose head is popped but not yet
+staged does not block a lower one, as before.
 
 The eligibility mask (``allow`` in ``bj_tx_port``) is all ones for now. Gate
 states, the shaper and length-aware gating will each clear bits of it.
@@ -38,46 +55,87 @@ Selection and adapter talk over these signals:
      - Meaning
    * - ``start[side]``, ``start_class[side]``
      - select
-     - Frame of that class selected this cycle; the head is popped
+     - Frame of the front entry of that class selected this cycle
    * - ``staged[c]``
      - adapter
-     - Head of class ``c`` present with its first cells in the staging RAM
+     - Front entry of class ``c`` holds a head with its first cells in the
+       staging RAM
    * - ``busy[side]``, ``busy_class[side]``
      - adapter
      - Side carries a frame, and its class
+   * - ``open[side]``
+     - adapter
+     - Side idle, or down to the last beat of its frame
+   * - ``prev[side]``, ``prev_class[side]``
+     - adapter
+     - Output register still holds the last beat of the frame before, and
+       that frame's class
    * - ``exp_pending``
      - adapter
-     - Express frame selected whose first beat is not yet offered
+     - Express frame selected whose first beat is not yet offered, and no
+       beat of the frame before is waiting
 
-``exp_eligible_o`` is the OR of the express side's eligible classes and
-``exp_pending``, so it stays high from eligibility until the first beat is
-offered.
+``exp_eligible_o`` is the OR of ``exp_pending`` and the express side's
+eligible classes while the side is idle, so it stays high from eligibility
+until the first beat is offered. A frame selected early, on the last beat of
+the frame before, becomes eligible in the cycle that beat leaves.
 
-Staging
--------
+Prefetch and staging
+--------------------
 
-As soon as a class has a head, its first two cells (one for a one-cell frame)
-are read into the staging RAM, a ``bj_ram_tp`` of 16 rows with two rows per
-class. Cell 0 is read from ``desc.head``, and cell 1 from cell 0's ``next1``
-once cell 0 has been written. The reads go through the read stream of the
-class's side at that moment, so express heads are staged with express bank
-priority. Each side reader takes staging reads only when it has no read of its
-own frame to issue.
+Each class has two entries, and each entry holds one popped descriptor and
+two rows of the staging RAM, a ``bj_ram_tp`` of 32 rows addressed by class,
+entry and cell. An entry is in one of three states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Left when
+   * - free
+     - Nothing held
+     - A head is popped into it
+   * - held
+     - Descriptor popped, cells staged or being staged
+     - Its frame is selected
+   * - locked
+     - Frame started, staged rows not yet read by the fetcher
+     - The fetcher has read its last staged row
+
+A class keeps a front pointer to the entry that starts next. A head is popped
+into the front entry when that is free, and otherwise into the other entry
+when that one is free. ``pop_o[c]`` depends only on ``head_valid_i[c]`` and
+the entry state, so a head is taken in the cycle it shows up. When a frame is
+selected its entry becomes locked and the front pointer moves to the other
+entry. For example, with frames A, B and C queued in one class, A and B are
+popped into entries 0 and 1. A starts, entry 0 is locked for a cycle or two,
+and then C is popped into it while B waits in entry 1 as the next frame.
+
+The first two cells of a held entry (one for a one-cell frame) are read into
+the staging RAM. Cell 0 is read from ``desc.head`` and cell 1 from
+``desc.second``, so the two reads go out back to back. The reads go through
+the read stream of the class's side at that moment, so express heads are
+staged with express bank priority. Each side picks the highest class and,
+within a class, the front entry first. Each side reader takes staging reads
+only when it has no read of its own frame to issue.
 
 Both sides' staging rows share the single write port. Each side has a
 two-entry write FIFO in front of it, the express FIFO goes first, and a side
 issues a staging read only while its FIFO has room for the row, counting rows
-still in flight. For each class we keep the number of rows issued and written,
-and the ``next1`` and ``next2`` pointers of the last row written. After row 1
-these are the addresses of cells 2 and 3, which the reader needs at the start.
+still in flight. For each entry we keep the number of rows issued and written,
+and the ``next1`` and ``next2`` pointers of row 1. These are the addresses of
+cells 2 and 3, which the reader needs at the start. Staged rows were counted
+as reads, so the reader never reads them again.
 
-A class slot is locked from the start of its frame until the fetcher has read
-the staged rows back, and only then is the next head of that class staged.
-Staged rows were counted as reads, so the reader never reads them again.
+With immediate bank grants a head is staged about 7 cycles after its pop:
+request register, ``RD_LAT``, write FIFO and RAM write for two reads in a row.
+Bank waits and the side's own frame reads add to that, but the second entry
+hides it from back-to-back frames.
 
-With immediate bank grants a head is staged in about 12 cycles: two rounds of
-request register, ``RD_LAT`` and write FIFO. Bank waits and the side's own
-frame reads add to that.
+Note that a pop no longer marks a frame start. The queue manager sees up to
+two frames per class leave the queue before they are sent, and a frame
+counted by ``tx_frame_o`` may have been popped well before.
 
 Reader
 ------
@@ -162,7 +220,7 @@ pulses in that cycle. For an express frame that becomes eligible in cycle 0:
    * - Cycle
      - Step
    * - 0
-     - Selected and popped; staging RAM read of row 0
+     - Selected; staging RAM read of row 0
    * - 1
      - Row 0 on the RAM output; beat 0 shaped into the shaping register
    * - 2
@@ -172,16 +230,48 @@ pulses in that cycle. For an express frame that becomes eligible in cycle 0:
 
 The delay is 3 cycles whatever the preemptable side is doing, because the
 express side has its own read stream, fetcher and editor and wins the staging
-RAM read port. After a
-frame's last beat the side is busy for one more cycle, so back-to-back frames
-of a side are 3 cycles apart. A 64-octet frame then takes 7 cycles, against
-8.6 cycles on the wire at 25 Gb/s.
+RAM read port. A frame selected early is offered 1 or 2 cycles after it
+becomes eligible.
+
+Back-to-back frames of a side are 2 idle cycles apart. The next frame is
+selected in the cycle the last beat of the current one reaches the output
+register, when the fetcher, the reader and the shaping stage are already
+idle, and its first beat follows 3 cycles later. The editor notes when the
+last beat of the frame before is still waiting in the output register at the
+start (``prev``), so that beat does not end the new frame. With the next frame
+already staged this gap is all that separates them. The 25 Gb/s wire time of a frame of
+``L`` octets is ``(L + 20) * 8 / 78.125`` cycles, counting preamble and
+inter-frame gap:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Frames
+     - Cycles per frame
+     - Wire time
+   * - 64 octets
+     - 6 (4 beats and the gap)
+     - 8.60
+   * - 65 octets
+     - 7.3 (7 and bank waits on the staging reads)
+     - 8.70
+   * - 128 octets
+     - 10
+     - 15.16
+   * - IMIX (64, 594, 1518 in 7:4:1)
+     - 24.9
+     - 39.10
+
+These figures hold with queue heads refilled 3 cycles after a pop and bank
+grants 0 to 2 cycles late, on either side.
 
 Management port
 ---------------
 
 On port 8 ``tx_host_o`` of a side carries the head row's timestamp,
 ``desc.stream >> 1``, ``desc.qclass`` and ``desc.reason`` for the whole frame.
+It is registered when the first beat moves into the output register, because
+the next frame can already be selected while the last beat still waits.
 ``bj_tx_gearbox`` merges the two sides at frame boundaries. With no frame in
 progress it takes the express side when that side offers a beat, and then
 stays with the chosen side from its first presented beat to the last, so the
@@ -193,7 +283,13 @@ Checks
 ------
 
 Every module asserts its handshakes stay stable until taken. There are
-assertions for no preemptable start while ``hold_req_o`` is high, one pop per
-start and only of a staged head, bounds on staged rows, reads in flight and
-FIFO fill, responses arriving exactly when expected and the last-flagged row
-being the frame's last cell.
+assertions for no preemptable start while ``hold_req_o`` is high, starts only
+of a staged front entry of the side's own class, pops only into a free entry,
+held entries filling the front first, staged writes and fetches only to held
+or locked entries, bounds on staged rows, reads in flight and FIFO fill,
+responses arriving exactly when expected and the last-flagged row being the
+frame's last cell.
+
+The testbench runs 241 back-to-back frames of one class on each side for 64,
+65 and 128 octets and IMIX, with the sink always ready, and fails when the
+average time between frame starts exceeds the wire time above.

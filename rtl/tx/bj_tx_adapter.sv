@@ -1,7 +1,8 @@
-// Transmit adapter of one port. The staging block keeps the first two cells
-// of every class head, and each side has its own reader, fetcher and editor.
-// A side is busy from the cycle its frame is selected until the last beat is
-// taken, so each side carries one frame at a time.
+// Transmit adapter of one port. The staging block pops up to two heads per
+// class and keeps their first two cells, and each side has its own reader,
+// fetcher and editor. A side is busy from the cycle its frame is selected
+// until the last beat is taken, but it opens for the next selection once only
+// that last beat is left in the output register.
 
 `include "bj_assert.svh"
 
@@ -17,12 +18,16 @@ module bj_tx_adapter
     input  logic                             hold_i,
     input  logic           [NUM_CLASSES-1:0] head_valid_i,
     input  bj_desc_t       [NUM_CLASSES-1:0] head_desc_i,
+    output logic           [NUM_CLASSES-1:0] pop_o,
     // Selection
     input  logic           [  NUM_SIDES-1:0] start_i,
     input  bj_class_t      [  NUM_SIDES-1:0] start_class_i,
     output logic           [NUM_CLASSES-1:0] staged_o,
     output logic           [  NUM_SIDES-1:0] busy_o,
     output bj_class_t      [  NUM_SIDES-1:0] busy_class_o,
+    output logic           [  NUM_SIDES-1:0] open_o,
+    output logic           [  NUM_SIDES-1:0] prev_o,
+    output bj_class_t      [  NUM_SIDES-1:0] prev_class_o,
     output logic                             exp_pending_o,
     // Cell reads
     output logic           [  NUM_SIDES-1:0] rd_valid_o,
@@ -38,14 +43,17 @@ module bj_tx_adapter
     output logic           [  NUM_SIDES-1:0] tx_frame_o
 );
 
-  localparam int TagW = CLASS_W + 1;
+  localparam int TagW = CLASS_W + 2;
 
   logic [NUM_SIDES-1:0] busy_q;
   bj_class_t [NUM_SIDES-1:0] class_q;
+  bj_class_t [NUM_SIDES-1:0] prev_class_q;
   bj_desc_t [NUM_SIDES-1:0] desc_q;
   logic exp_pending_q;
 
   bj_desc_t [NUM_SIDES-1:0] start_desc;
+  logic [NUM_CLASSES-1:0] front;
+  bj_desc_t [NUM_CLASSES-1:0] front_desc;
   bj_cell_t [NUM_CLASSES-1:0] next1;
   bj_cell_t [NUM_CLASSES-1:0] next2;
 
@@ -75,6 +83,9 @@ module bj_tx_adapter
   logic [NUM_SIDES-1:0] head_err;
   logic [NUM_SIDES-1:0] block_first;
   logic [NUM_SIDES-1:0] done;
+  logic [NUM_SIDES-1:0] tail;
+  logic [NUM_SIDES-1:0] prev;
+  logic [NUM_SIDES-1:0] first_out;
 
   assign block_first[SIDE_EXP] = 1'b0;
   assign block_first[SIDE_PRE] = hold_i;
@@ -86,6 +97,7 @@ module bj_tx_adapter
       .preempt_i    (preempt_i),
       .head_valid_i (head_valid_i),
       .head_desc_i  (head_desc_i),
+      .pop_o        (pop_o),
       .start_i      (start_i),
       .start_class_i(start_class_i),
       .req_valid_o  (stage_req_valid),
@@ -101,12 +113,14 @@ module bj_tx_adapter
       .fetch_grant_o(fetch_grant),
       .fetch_row_o  (fetch_row),
       .staged_o     (staged_o),
-      .next1_o      (next1),
-      .next2_o      (next2)
+      .front_o      (front),
+      .front_desc_o (front_desc),
+      .front_next1_o(next1),
+      .front_next2_o(next2)
   );
 
   for (genvar s = 0; s < NUM_SIDES; s++) begin : g_side
-    assign start_desc[s] = head_desc_i[start_class_i[s]];
+    assign start_desc[s] = front_desc[start_class_i[s]];
 
     bj_tx_reader u_reader (
         .clk_i            (clk_i),
@@ -137,6 +151,7 @@ module bj_tx_adapter
         .rst_ni       (rst_ni),
         .start_i      (start_i[s]),
         .start_class_i(start_class_i[s]),
+        .start_entry_i(front[start_class_i[s]]),
         .start_cells_i(start_desc[s].cells),
         .stage_valid_o(fetch_valid[s]),
         .stage_tag_o  (fetch_tag[s]),
@@ -176,22 +191,39 @@ module bj_tx_adapter
         .tx_ready_i   (tx_ready_i[s]),
         .tx_beat_o    (tx_beat_o[s]),
         .frame_o      (tx_frame_o[s]),
-        .done_o       (done[s])
+        .done_o       (done[s]),
+        .tail_o       (tail[s]),
+        .prev_o       (prev[s]),
+        .first_o      (first_out[s])
     );
 
-    // Host sideband of the frame in progress
+    // Host sideband, taken with the first beat because the next frame can
+    // start while the last beat of this one still waits
     if (PORT == MGMT_PORT) begin : g_host
-      assign tx_host_o[s].ts = head_ts[s];
-      assign tx_host_o[s].port = port_of(desc_q[s].stream);
-      assign tx_host_o[s].tclass = desc_q[s].qclass;
-      assign tx_host_o[s].reason = desc_q[s].reason;
+      bj_host_tx_sb_t host_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          host_q <= '0;
+        end else if (first_out[s]) begin
+          host_q.ts     <= head_ts[s];
+          host_q.port   <= port_of(desc_q[s].stream);
+          host_q.tclass <= desc_q[s].qclass;
+          host_q.reason <= desc_q[s].reason;
+        end
+      end
+
+      assign tx_host_o[s] = host_q;
     end else begin : g_no_host
       logic unused_host;
-      assign unused_host  = ^{desc_q[s], head_ts[s]};
+      assign unused_host  = ^{desc_q[s], head_ts[s], first_out[s]};
       assign tx_host_o[s] = '0;
     end
 
-    `BJ_ASSERT(AdapterStartIdle, start_i[s] |-> !busy_q[s])
+    assign open_o[s] = !busy_q[s] || tail[s];
+
+    `BJ_ASSERT(AdapterStartOpen, start_i[s] |-> open_o[s])
+    `BJ_ASSERT(AdapterTailBusy, tail[s] |-> busy_q[s])
     `BJ_ASSERT(AdapterDoneBusy, done[s] |-> busy_q[s])
   end
 
@@ -200,14 +232,16 @@ module bj_tx_adapter
     if (!rst_ni) begin
       busy_q        <= '0;
       class_q       <= '0;
+      prev_class_q  <= '0;
       desc_q        <= '0;
       exp_pending_q <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SIDES; s++) begin
         if (start_i[s]) begin
-          busy_q[s]  <= 1'b1;
+          busy_q[s] <= 1'b1;
           class_q[s] <= start_class_i[s];
-          desc_q[s]  <= start_desc[s];
+          prev_class_q[s] <= class_q[s];
+          desc_q[s] <= start_desc[s];
         end else if (done[s]) begin
           busy_q[s] <= 1'b0;
         end
@@ -219,7 +253,13 @@ module bj_tx_adapter
 
   assign busy_o = busy_q;
   assign busy_class_o = class_q;
-  assign exp_pending_o = exp_pending_q && !tx_frame_o[SIDE_EXP];
+  assign prev_o = prev;
+  assign prev_class_o = prev_class_q;
+
+  // A frame started on the last beat of the one before is pending from the
+  // cycle that beat leaves
+  assign exp_pending_o = exp_pending_q && !(prev[SIDE_EXP] && !tx_ready_i[SIDE_EXP])
+      && !tx_frame_o[SIDE_EXP];
 
   `BJ_ASSERT(AdapterFramePulse, tx_frame_o[SIDE_EXP] |-> tx_valid_o[SIDE_EXP] && exp_pending_q)
   `BJ_ASSERT(AdapterPendingBusy, exp_pending_q |-> busy_q[SIDE_EXP])

@@ -32,7 +32,13 @@ module bj_tx_editor
     input  logic                 tx_ready_i,
     output bj_beat_t             tx_beat_o,
     output logic                 frame_o,
-    output logic                 done_o
+    output logic                 done_o,
+    // Only the frame's last beat is left, in the output register
+    output logic                 tail_o,
+    // The output register still holds the previous frame's last beat
+    output logic                 prev_o,
+    // First beat of a frame moves into the output register
+    output logic                 first_o
 );
 
   localparam int OctetW = $clog2(KEEP_W + 1);
@@ -49,6 +55,7 @@ module bj_tx_editor
   logic first_pending_q;
   logic raw_end_q;
   logic out_end_q;
+  logic prev_frame_q;
 
   // Shaping stage output
   logic s1_valid_q;
@@ -68,6 +75,7 @@ module bj_tx_editor
   logic s1_free;
   logic raw_last;
   logic out_last;
+  logic own_last;
   logic raw_fire;
   logic emit;
   logic edited;
@@ -263,25 +271,35 @@ module bj_tx_editor
   // trailing raw beat that holds only the old FCS can still be in flight.
   assign raw_last = raw_fire && beat_i.last;
   assign out_last = out_valid_q && tx_ready_i && out_beat_q.last;
-  assign done_o = (out_last && (raw_end_q || raw_last)) || (raw_last && out_end_q);
+  assign own_last = out_last && !prev_frame_q;
+  assign done_o = (own_last && (raw_end_q || raw_last)) || (raw_last && out_end_q);
+  assign tail_o = raw_end_q && !s1_valid_q && !spill_valid_q && out_valid_q && out_beat_q.last
+      && !prev_frame_q;
+  assign prev_o = prev_frame_q;
+  assign first_o = s2_take && s1_first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       raw_end_q <= 1'b0;
       out_end_q <= 1'b0;
+      prev_frame_q    <= 1'b0;
     end else if (start_i) begin
       raw_end_q <= 1'b0;
       out_end_q <= 1'b0;
+      prev_frame_q    <= out_valid_q && !tx_ready_i;
     end else begin
       if (raw_last) raw_end_q <= 1'b1;
-      if (out_last) out_end_q <= 1'b1;
+      if (own_last) out_end_q <= 1'b1;
+      if (out_valid_q && tx_ready_i) prev_frame_q <= 1'b0;
     end
   end
 
   `BJ_ASSERT(EditTxStable, tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(tx_beat_o))
   `BJ_ASSERT(EditKeepContiguous, tx_valid_o |-> ((tx_beat_o.keep + 1'b1) & tx_beat_o.keep) == '0)
   `BJ_ASSERT(EditKeepFullBeforeLast, tx_valid_o && !tx_beat_o.last |-> &tx_beat_o.keep)
-  `BJ_ASSERT(EditStartIdle, start_i |-> !s1_valid_q && !out_valid_q && !spill_valid_q)
+  `BJ_ASSERT(EditStartIdle,
+             start_i |-> !s1_valid_q && !spill_valid_q && (!out_valid_q || out_beat_q.last))
+  `BJ_ASSERT(EditPrevIsLast, prev_frame_q |-> out_valid_q && out_beat_q.last)
   `BJ_ASSERT(EditBodyEndsWithFrame,
              raw_fire && beat_i.last && edited |-> emit ? rem_next == '0 : rem_q == '0)
   `BJ_ASSERT_KNOWN(EditValidKnown, tx_valid_o)

@@ -8,12 +8,13 @@
 module bj_tx_fetch
   import bj_pkg::*;
 #(
-    localparam int TagW = CLASS_W + 1
+    localparam int TagW = CLASS_W + 2
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             start_i,
     input  bj_class_t                        start_class_i,
+    input  logic                             start_entry_i,
     input  logic         [FRAME_CELLS_W-1:0] start_cells_i,
     // Staging RAM
     output logic                             stage_valid_o,
@@ -42,6 +43,7 @@ module bj_tx_fetch
 
   logic active_q;
   bj_class_t class_q;
+  logic entry_q;
   logic [FRAME_CELLS_W-1:0] cells_q;
   logic [FRAME_CELLS_W-1:0] source_q;
   logic pend_q;
@@ -60,6 +62,7 @@ module bj_tx_fetch
 
   logic issuing;
   bj_class_t issue_class;
+  logic issue_entry;
   logic [FRAME_CELLS_W-1:0] issue_cells;
   logic [FRAME_CELLS_W-1:0] issue_source;
   logic [FRAME_CELLS_W-1:0] staged_cells;
@@ -90,12 +93,13 @@ module bj_tx_fetch
   // Staging reads, from the start cycle on
   assign issuing = start_i || active_q;
   assign issue_class = start_i ? start_class_i : class_q;
+  assign issue_entry = start_i ? start_entry_i : entry_q;
   assign issue_cells = start_i ? start_cells_i : cells_q;
   assign issue_source = start_i ? '0 : source_q;
   assign staged_cells = issue_cells > FRAME_CELLS_W'(1) ? FRAME_CELLS_W'(2) : FRAME_CELLS_W'(1);
 
   assign stage_valid_o = issuing && issue_source < staged_cells && !pend_q && !next_valid_q;
-  assign stage_tag_o = {issue_class, issue_source[0]};
+  assign stage_tag_o = {issue_class, issue_entry, issue_source[0]};
   assign stage_done_o = issue_source + 1'b1 == staged_cells;
   assign stage_fire = stage_valid_o && stage_grant_i;
 
@@ -129,6 +133,7 @@ module bj_tx_fetch
     if (!rst_ni) begin
       active_q     <= 1'b0;
       class_q      <= '0;
+      entry_q      <= 1'b0;
       cells_q      <= '0;
       source_q     <= '0;
       pend_q       <= 1'b0;
@@ -137,6 +142,7 @@ module bj_tx_fetch
       if (start_i) begin
         active_q <= 1'b1;
         class_q  <= start_class_i;
+        entry_q  <= start_entry_i;
         cells_q  <= start_cells_i;
       end
 

@@ -40,6 +40,9 @@ module bj_tx_port
   logic [NUM_CLASSES-1:0] staged;
   logic [NUM_SIDES-1:0] busy;
   bj_class_t [NUM_SIDES-1:0] busy_class;
+  logic [NUM_SIDES-1:0] open;
+  logic [NUM_SIDES-1:0] prev;
+  bj_class_t [NUM_SIDES-1:0] prev_class;
   logic [NUM_SIDES-1:0] start;
   bj_class_t [NUM_SIDES-1:0] start_class;
   logic exp_eligible;
@@ -63,13 +66,14 @@ module bj_tx_port
       .allow_i       (allow),
       .hold_i        (hold_i),
       .hold_q_o      (hold_req_o),
-      .head_valid_i  (head_valid_i),
       .staged_i      (staged),
       .busy_i        (busy),
       .busy_class_i  (busy_class),
+      .open_i        (open),
+      .prev_i        (prev),
+      .prev_class_i  (prev_class),
       .start_o       (start),
       .start_class_o (start_class),
-      .pop_o         (pop_o),
       .exp_eligible_o(exp_eligible)
   );
 
@@ -83,11 +87,15 @@ module bj_tx_port
       .hold_i        (hold_i),
       .head_valid_i  (head_valid_i),
       .head_desc_i   (head_desc_i),
+      .pop_o         (pop_o),
       .start_i       (start),
       .start_class_i (start_class),
       .staged_o      (staged),
       .busy_o        (busy),
       .busy_class_o  (busy_class),
+      .open_o        (open),
+      .prev_o        (prev),
+      .prev_class_o  (prev_class),
       .exp_pending_o (exp_pending),
       .rd_valid_o    (rd_valid_o),
       .rd_ready_i    (rd_ready_i),

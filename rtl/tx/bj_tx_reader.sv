@@ -8,7 +8,7 @@
 module bj_tx_reader
   import bj_pkg::*;
 #(
-    localparam int TagW = CLASS_W + 1
+    localparam int TagW = CLASS_W + 2
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -180,7 +180,7 @@ module bj_tx_reader
       .count_o    (cell_count)
   );
 
-  assign unused_desc = ^{start_desc_i.head, start_desc_i.len, start_desc_i.tag,
+  assign unused_desc = ^{start_desc_i.head, start_desc_i.second, start_desc_i.len, start_desc_i.tag,
                         start_desc_i.qclass, start_desc_i.edit, start_desc_i.vid, start_desc_i.pcp,
                         start_desc_i.reason, start_desc_i.cut, start_desc_i.ts_req,
                         start_desc_i.ts_tag};

@@ -1,23 +1,26 @@
-// Staging of the first two cells of every class head of one port. A head is
-// read through the read stream of its class's side, cell 0 first and cell 1
-// from cell 0's next pointer, and both rows land in a 16-entry RAM with one
-// slot pair per class. A class slot is locked from the start of its frame
-// until the fetcher has read its staged rows back, and only then is the next
-// head of that class staged.
+// Prefetch and staging of one port. Each class has two entries, and a queue
+// head is popped into a free entry as soon as there is one, so the next frame
+// of a class is staged while the current one is on the wire. Cells 0 and 1 of
+// an entry are read back to back (from desc.head and desc.second) through the
+// read stream of the class's side and land in a 32-row RAM. Frames start from
+// the front entry, which stays locked until the fetcher has read its rows.
 
 `include "bj_assert.svh"
 
 module bj_tx_stage
   import bj_pkg::*;
 #(
-    localparam int TagW = CLASS_W + 1
+    localparam int TagW = CLASS_W + 2
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     init_done_i,
     input  logic         [NUM_CLASSES-1:0]           preempt_i,
+    // Queue heads
     input  logic         [NUM_CLASSES-1:0]           head_valid_i,
     input  bj_desc_t     [NUM_CLASSES-1:0]           head_desc_i,
+    output logic         [NUM_CLASSES-1:0]           pop_o,
+    // Frame starts
     input  logic         [  NUM_SIDES-1:0]           start_i,
     input  bj_class_t    [  NUM_SIDES-1:0]           start_class_i,
     // Staging reads, handed to the side readers
@@ -34,33 +37,46 @@ module bj_tx_stage
     input  logic         [  NUM_SIDES-1:0]           fetch_done_i,
     output logic         [  NUM_SIDES-1:0]           fetch_grant_o,
     output bj_cell_row_t                             fetch_row_o,
-    // Per class status
+    // Front entry of every class
     output logic         [NUM_CLASSES-1:0]           staged_o,
-    output bj_cell_t     [NUM_CLASSES-1:0]           next1_o,
-    output bj_cell_t     [NUM_CLASSES-1:0]           next2_o
+    output logic         [NUM_CLASSES-1:0]           front_o,
+    output bj_desc_t     [NUM_CLASSES-1:0]           front_desc_o,
+    output bj_cell_t     [NUM_CLASSES-1:0]           front_next1_o,
+    output bj_cell_t     [NUM_CLASSES-1:0]           front_next2_o
 );
 
+  localparam int Entries = 2;
   localparam int RowW = $bits(bj_cell_row_t);
-  localparam int SlotW = TagW;
   localparam int WriteDepth = 2;
   localparam int CreditW = $clog2(WriteDepth + 1);
   localparam int CountW = 2;
+  localparam int SlotW = CLASS_W + 1;
 
   typedef struct packed {
     logic [TagW-1:0] tag;
     bj_cell_row_t    row;
   } stage_write_t;
 
-  logic [NUM_CLASSES-1:0][CountW-1:0] issued_q;
-  logic [NUM_CLASSES-1:0][CountW-1:0] written_q;
-  logic [NUM_CLASSES-1:0] lock_q;
-  bj_cell_t [NUM_CLASSES-1:0] next1_q;
-  bj_cell_t [NUM_CLASSES-1:0] next2_q;
+  // Entry state: valid holds a popped head, lock marks a started frame whose
+  // rows are still to be fetched
+  logic [NUM_CLASSES-1:0][Entries-1:0] valid_q;
+  logic [NUM_CLASSES-1:0][Entries-1:0] lock_q;
+  bj_desc_t [NUM_CLASSES-1:0][Entries-1:0] desc_q;
+  logic [NUM_CLASSES-1:0][Entries-1:0][CountW-1:0] issued_q;
+  logic [NUM_CLASSES-1:0][Entries-1:0][CountW-1:0] written_q;
+  bj_cell_t [NUM_CLASSES-1:0][Entries-1:0] next1_q;
+  bj_cell_t [NUM_CLASSES-1:0][Entries-1:0] next2_q;
+  logic [NUM_CLASSES-1:0] front_q;
   logic [NUM_SIDES-1:0][CreditW-1:0] inflight_q;
 
-  logic [NUM_CLASSES-1:0][CountW-1:0] need;
-  logic [NUM_SIDES-1:0][NUM_CLASSES-1:0] candidate;
-  bj_class_t [NUM_SIDES-1:0] pick;
+  logic [NUM_CLASSES-1:0][Entries-1:0][CountW-1:0] need;
+  logic [NUM_CLASSES-1:0] fill;
+  logic [NUM_SIDES-1:0][NUM_CLASSES*Entries-1:0] candidate;
+  logic [NUM_SIDES-1:0][SlotW-1:0] pick;
+  bj_class_t [NUM_SIDES-1:0] pick_class;
+  logic [NUM_SIDES-1:0] pick_entry;
+  bj_desc_t [NUM_SIDES-1:0] pick_desc;
+  logic [NUM_SIDES-1:0][CountW-1:0] pick_issued;
   logic [NUM_SIDES-1:0] req_fire;
 
   logic [NUM_SIDES-1:0] wq_valid;
@@ -72,33 +88,57 @@ module bj_tx_stage
 
   logic ram_we;
   stage_write_t ram_write;
+  bj_class_t write_class;
+  logic write_entry;
+  logic write_cell;
   logic ram_re;
-  logic [SlotW-1:0] ram_raddr;
+  logic [TagW-1:0] ram_raddr;
 
-  // Cells to stage per head
+  // Cells to stage per entry
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      need[c] = head_desc_i[c].cells > FRAME_CELLS_W'(1) ? CountW'(2) : CountW'(1);
-      staged_o[c] = head_valid_i[c] && !lock_q[c] && written_q[c] == need[c];
+      for (int e = 0; e < Entries; e++) begin
+        need[c][e] = desc_q[c][e].cells > FRAME_CELLS_W'(1) ? CountW'(2) : CountW'(1);
+      end
     end
   end
 
-  // Next staging read per side, highest class first
+  // Pop into the front entry when it is free, else into the other one
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      fill[c] = valid_q[c][front_q[c]] ? !front_q[c] : front_q[c];
+      pop_o[c] = init_done_i && head_valid_i[c] && !valid_q[c][fill[c]] && !lock_q[c][fill[c]];
+      staged_o[c] = valid_q[c][front_q[c]] && written_q[c][front_q[c]] == need[c][front_q[c]];
+      front_o[c] = front_q[c];
+      front_desc_o[c] = desc_q[c][front_q[c]];
+      front_next1_o[c] = next1_q[c][front_q[c]];
+      front_next2_o[c] = next2_q[c][front_q[c]];
+    end
+  end
+
+  // Next staging read per side, highest class first and its front entry first
   always_comb begin
     for (int s = 0; s < NUM_SIDES; s++) begin
       pick[s] = '0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        candidate[s][c] = init_done_i && head_valid_i[c] && !lock_q[c]
-            && issued_q[c] == written_q[c] && issued_q[c] < need[c]
-            && 32'(preempt_i[c]) == s && inflight_q[s] < CreditW'(WriteDepth);
-        if (candidate[s][c]) pick[s] = CLASS_W'(c);
+        for (int k = 0; k < Entries; k++) begin
+          automatic logic e = k == 0 ? !front_q[c] : front_q[c];
+          candidate[s][c*Entries+k] = init_done_i && valid_q[c][e]
+              && issued_q[c][e] < need[c][e] && 32'(preempt_i[c]) == s
+              && inflight_q[s] < CreditW'(WriteDepth);
+          if (candidate[s][c*Entries+k]) pick[s] = {CLASS_W'(c), e};
+        end
       end
+      pick_class[s] = pick[s][SlotW-1:1];
+      pick_entry[s] = pick[s][0];
+      pick_desc[s] = desc_q[pick_class[s]][pick_entry[s]];
+      pick_issued[s] = issued_q[pick_class[s]][pick_entry[s]];
       req_valid_o[s] = |candidate[s];
-      req_o[s].addr = issued_q[pick[s]] == '0 ? head_desc_i[pick[s]].head : next1_q[pick[s]];
-      req_o[s].fanout = head_desc_i[pick[s]].fanout;
-      req_o[s].stream = head_desc_i[pick[s]].stream;
-      req_o[s].aclass = head_desc_i[pick[s]].aclass;
-      req_tag_o[s] = {pick[s], issued_q[pick[s]][0]};
+      req_o[s].addr = pick_issued[s] == '0 ? pick_desc[s].head : pick_desc[s].second;
+      req_o[s].fanout = pick_desc[s].fanout;
+      req_o[s].stream = pick_desc[s].stream;
+      req_o[s].aclass = pick_desc[s].aclass;
+      req_tag_o[s] = {pick[s], pick_issued[s][0]};
       req_fire[s] = req_valid_o[s] && req_ready_i[s];
     end
   end
@@ -129,6 +169,9 @@ module bj_tx_stage
   assign wq_ready[SIDE_PRE] = !wq_valid[SIDE_EXP];
   assign ram_we = |wq_valid;
   assign ram_write = wq_valid[SIDE_EXP] ? wq_out[SIDE_EXP] : wq_out[SIDE_PRE];
+  assign write_class = ram_write.tag[TagW-1:2];
+  assign write_entry = ram_write.tag[1];
+  assign write_cell = ram_write.tag[0];
 
   // Fetch port, express side first
   assign fetch_grant_o[SIDE_EXP] = fetch_valid_i[SIDE_EXP];
@@ -137,7 +180,7 @@ module bj_tx_stage
   assign ram_raddr = fetch_valid_i[SIDE_EXP] ? fetch_tag_i[SIDE_EXP] : fetch_tag_i[SIDE_PRE];
 
   bj_ram_tp #(
-      .DEPTH(NUM_CLASSES * 2),
+      .DEPTH(NUM_CLASSES * Entries * 2),
       .WIDTH(RowW)
   ) u_ram (
       .clk_i  (clk_i),
@@ -150,49 +193,72 @@ module bj_tx_stage
       .rdata_o(fetch_row_o)
   );
 
-  // Slot state per class
+  // Entry state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q    <= '0;
+      lock_q     <= '0;
       issued_q   <= '0;
       written_q  <= '0;
-      lock_q     <= '0;
       next1_q    <= '0;
       next2_q    <= '0;
+      front_q    <= '0;
       inflight_q <= '0;
     end else begin
       for (int s = 0; s < NUM_SIDES; s++) begin
-        if (req_fire[s]) issued_q[pick[s]] <= issued_q[pick[s]] + 1'b1;
+        if (req_fire[s]) issued_q[pick_class[s]][pick_entry[s]] <= pick_issued[s] + 1'b1;
         inflight_q[s] <= inflight_q[s] + CreditW'(req_fire[s])
             - CreditW'(wq_valid[s] && wq_ready[s]);
       end
 
+      // Row 1 points at cells 2 and 3, which the reader needs at the start
       if (ram_we) begin
-        written_q[ram_write.tag[TagW-1:1]] <= written_q[ram_write.tag[TagW-1:1]] + 1'b1;
-        next1_q[ram_write.tag[TagW-1:1]]   <= ram_write.row.next1;
-        next2_q[ram_write.tag[TagW-1:1]]   <= ram_write.row.next2;
+        written_q[write_class][write_entry] <= written_q[write_class][write_entry] + 1'b1;
+        if (write_cell) begin
+          next1_q[write_class][write_entry] <= ram_write.row.next1;
+          next2_q[write_class][write_entry] <= ram_write.row.next2;
+        end
       end
 
-      for (int s = 0; s < NUM_SIDES; s++) begin
-        if (start_i[s]) begin
-          issued_q[start_class_i[s]]  <= '0;
-          written_q[start_class_i[s]] <= '0;
-          lock_q[start_class_i[s]]    <= 1'b1;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (pop_o[c]) begin
+          valid_q[c][fill[c]]   <= 1'b1;
+          issued_q[c][fill[c]]  <= '0;
+          written_q[c][fill[c]] <= '0;
         end
       end
 
       for (int s = 0; s < NUM_SIDES; s++) begin
-        if (fetch_grant_o[s] && fetch_done_i[s]) lock_q[fetch_tag_i[s][TagW-1:1]] <= 1'b0;
+        if (start_i[s]) begin
+          valid_q[start_class_i[s]][front_q[start_class_i[s]]] <= 1'b0;
+          lock_q[start_class_i[s]][front_q[start_class_i[s]]] <= 1'b1;
+          front_q[start_class_i[s]] <= !front_q[start_class_i[s]];
+        end
+      end
+
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (fetch_grant_o[s] && fetch_done_i[s]) begin
+          lock_q[fetch_tag_i[s][TagW-1:2]][fetch_tag_i[s][1]] <= 1'b0;
+        end
       end
     end
   end
 
-  assign next1_o = next1_q;
-  assign next2_o = next2_q;
+  // Descriptors need no reset, valid_q qualifies them
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (pop_o[c]) desc_q[c][fill[c]] <= head_desc_i[c];
+    end
+  end
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_check
-    `BJ_ASSERT(StageIssuedBound, issued_q[c] <= CountW'(2))
-    `BJ_ASSERT(StageWrittenBound, written_q[c] <= issued_q[c])
-    `BJ_ASSERT(StageLockedIdle, lock_q[c] |-> issued_q[c] == '0)
+    `BJ_ASSERT(StageFrontFirst, !valid_q[c][front_q[c]] |-> !valid_q[c][!front_q[c]])
+    `BJ_ASSERT(StagePopFree, pop_o[c] |-> !valid_q[c][fill[c]] && !lock_q[c][fill[c]])
+    for (genvar e = 0; e < Entries; e++) begin : g_entry
+      `BJ_ASSERT(StageIssuedBound, issued_q[c][e] <= CountW'(2))
+      `BJ_ASSERT(StageWrittenBound, written_q[c][e] <= issued_q[c][e])
+      `BJ_ASSERT(StageLockedNotHeld, !(lock_q[c][e] && valid_q[c][e]))
+    end
   end
 
   for (genvar s = 0; s < NUM_SIDES; s++) begin : g_side_check
@@ -200,9 +266,16 @@ module bj_tx_stage
     `BJ_ASSERT(StageCreditBound, inflight_q[s] <= CreditW'(WriteDepth))
     `BJ_ASSERT(StageWriteCount, wq_count[s] <= inflight_q[s])
     `BJ_ASSERT(StageStartStaged, start_i[s] |-> staged_o[start_class_i[s]])
+    `BJ_ASSERT(
+        StageFetchLocked,
+        fetch_grant_o[s] |-> start_i[s] || lock_q[fetch_tag_i[s][TagW-1:2]][fetch_tag_i[s][1]])
   end
 
+  `BJ_ASSERT(StageWriteHeld, ram_we |-> valid_q[write_class][write_entry])
   `BJ_ASSERT(StageOneWriteFlow,
              !(req_fire[SIDE_EXP] && req_fire[SIDE_PRE] && pick[SIDE_EXP] == pick[SIDE_PRE]))
+  `BJ_ASSERT(
+      StageOneStartPerClass,
+      !(start_i[SIDE_EXP] && start_i[SIDE_PRE] && start_class_i[SIDE_EXP] == start_class_i[SIDE_PRE]))
 
 endmodule

@@ -10,11 +10,16 @@ module tb_tx_port;
   localparam int RandomFrames = 1500;
   localparam int GearboxFrames = 400;
   localparam int MaxOutstanding = 14;
+  localparam int ThroughputFrames = 241;
+  // Two prefetched heads per class, and one started whose first beat is not out yet
+  localparam int MaxPopped = 3;
+  localparam real BitsPerCycle = 78.125;
 
   class frame_c;
     int id;
     int cls;
     int side;
+    int pop_cycle;
     byte unsigned received[$];
     byte unsigned sent[$];
     bj_cell_t cells[$];
@@ -62,7 +67,11 @@ module tb_tx_port;
   int free_cells[$];
   frame_c frames[int];
   int queue[NUM_CLASSES][$];
+  int popped[NUM_CLASSES][$];
   int head_gap[NUM_CLASSES];
+  int preempt_change[NUM_CLASSES];
+  logic [NUM_CLASSES-1:0] preempt_prev;
+  int grant_wait[NUM_SIDES];
   int side_q[NUM_SIDES][$];
   int retire_id[$];
   int retire_due[$];
@@ -80,6 +89,14 @@ module tb_tx_port;
   int mgmt_ready_pct = 75;
   bit [NUM_SIDES-1:0] stall_side = '0;
   bit rate_check = 1'b0;
+  bit late_refill = 1'b0;
+  bit bounded_grant = 1'b0;
+
+  // Throughput measurement
+  bit tp_active = 1'b0;
+  int tp_side = 0;
+  int tp_start[$];
+  int tp_len[$];
 
   // Results
   int checks = 0;
@@ -279,6 +296,13 @@ module tb_tx_port;
     return bj_cell_t'($urandom_range(NUM_CELLS - 1, 0));
   endfunction
 
+  function automatic bit first_beat_of(frame_c f, bj_beat_t b);
+    for (int i = 0; i < KEEP_W; i++) begin
+      if (!b.keep[i] || b.data[i*8+:8] != f.sent[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // Build a frame: kind 0 untagged, 1 priority-tagged, 2 VID-tagged
   function automatic int make_frame(int cls, int kind, int len, bj_edit_e edit, bit err);
     frame_c f = new;
@@ -328,6 +352,7 @@ module tb_tx_port;
     end
     f.desc = '0;
     f.desc.head = f.cells[0];
+    f.desc.second = ncells > 1 ? f.cells[1] : junk_cell();
     f.desc.len = LEN_W'(len);
     f.desc.cells = FRAME_CELLS_W'(ncells);
     f.desc.fanout = FANOUT_W'($urandom_range(3, 1));
@@ -375,7 +400,7 @@ module tb_tx_port;
 
   function automatic int outstanding();
     int n = side_q[0].size() + side_q[1].size() + retire_id.size();
-    for (int c = 0; c < NUM_CLASSES; c++) n += queue[c].size();
+    for (int c = 0; c < NUM_CLASSES; c++) n += queue[c].size() + popped[c].size();
     return n;
   endfunction
 
@@ -467,24 +492,51 @@ module tb_tx_port;
         if (pop[c]) begin
           automatic int id;
           if (!head_valid[c] || queue[c].size() == 0) $fatal(1, "pop of class %0d without head", c);
+          if (popped[c].size() >= MaxPopped) $fatal(1, "class %0d popped past its entries", c);
           id = queue[c].pop_front();
-          frames[id].side = int'(cfg.preempt[c]);
-          side_q[frames[id].side].push_back(id);
-          if (gb_mode) gb_list[frames[id].side].push_back(id);
-          head_gap[c] = $urandom_range(2, 0);
+          frames[id].pop_cycle = cycle;
+          popped[c].push_back(id);
+          if (!late_refill) head_gap[c] = $urandom_range(2, 0);
+          else if ($urandom_range(7, 0) != 0) head_gap[c] = 3;
+          else head_gap[c] = $urandom_range(8, 4);
           checks++;
         end
       end
 
-      // Frame starts
+      // Class status changes, for the side check at the start
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (cfg.preempt[c] !== preempt_prev[c]) preempt_change[c] = cycle;
+      end
+      preempt_prev = cfg.preempt;
+
+      // Frame starts: the first beat tells which class front went
       for (int s = 0; s < NUM_SIDES; s++) begin
         if (tx_valid[s] && !valid_prev[s] && pos[s] == 0 && !tx_frame[s])
           $fatal(1, "side %0d first beat offered without tx_frame_o", s);
         if (tx_frame[s]) begin
           automatic frame_c f;
-          if (!tx_valid[s] || side_q[s].size() == 0 || pos[s] != 0 || started[s])
+          automatic int cls = -1;
+          automatic int hits = 0;
+          if (!tx_valid[s] || side_q[s].size() != 0 || pos[s] != 0 || started[s])
             $fatal(1, "side %0d tx_frame_o without a new first beat", s);
-          f = frames[side_q[s][0]];
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if (popped[c].size() != 0 && first_beat_of(frames[popped[c][0]], tx_beat[s])) begin
+              cls = c;
+              hits++;
+            end
+          end
+          if (hits != 1) $fatal(1, "side %0d first beat matches %0d class fronts", s, hits);
+          f = frames[popped[cls].pop_front()];
+          f.side = s;
+          side_q[s].push_back(f.id);
+          if (gb_mode) gb_list[s].push_back(f.id);
+          if (preempt_change[cls] < f.pop_cycle && int'(cfg.preempt[cls]) != s)
+            $fatal(1, "class %0d started on side %0d", cls, s);
+          if (tp_active && s == tp_side) begin
+            tp_start.push_back(cycle);
+            tp_len.push_back(f.sent.size());
+          end
+          checks++;
           if (side_q[1-s].size() != 0 && started[1-s] && frames[side_q[1-s][0]].cls == f.cls)
             $fatal(1, "class %0d in progress on both sides", f.cls);
           if (s == SIDE_PRE && hold_req) $fatal(1, "preemptable frame started under hold");
@@ -617,15 +669,19 @@ module tb_tx_port;
       gb_prev = gb_now;
     end
 
-    // Queue heads, refilled after a short random gap
+    // Queue heads, refilled after a random gap
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (head_gap[c] > 0) head_gap[c]--;
       head_valid[c] <= queue[c].size() != 0 && head_gap[c] == 0;
       head_desc[c]  <= queue[c].size() != 0 ? frames[queue[c][0]].desc : bj_desc_t'('x);
     end
 
+    // Grants: each cycle at random, or after 0-2 cycles per request
     for (int s = 0; s < NUM_SIDES; s++) begin
-      rd_ready[s]   <= $urandom_range(99, 0) < rd_ready_pct;
+      if (rd_valid[s] && rd_ready[s]) grant_wait[s] = $urandom_range(2, 0);
+      else if (rd_valid[s] && grant_wait[s] > 0) grant_wait[s]--;
+      if (bounded_grant) rd_ready[s] <= grant_wait[s] == 0;
+      else rd_ready[s] <= $urandom_range(99, 0) < rd_ready_pct;
       sink_ready[s] <= $urandom_range(99, 0) < sink_ready_pct;
     end
     mgmt_tready <= $urandom_range(99, 0) < mgmt_ready_pct;
@@ -651,6 +707,56 @@ module tb_tx_port;
     wait_idle();
   endtask
 
+  // Back-to-back frames of one class against the 25 Gb/s wire time, with 20
+  // octets of preamble and gap per frame. Length 0 asks for IMIX.
+  task automatic throughput(int cls, int len);
+    int lens[$];
+    int s = int'(cfg.preempt[cls]);
+    real cycles;
+    real wire_time = 0.0;
+    string side_name;
+    string mix_name;
+    while (lens.size() < ThroughputFrames) begin
+      if (len != 0) begin
+        lens.push_back(len);
+      end else begin
+        int block[$];
+        for (int i = 0; i < 7; i++) block.push_back(64);
+        for (int i = 0; i < 4; i++) block.push_back(594);
+        block.push_back(1518);
+        block.shuffle();
+        lens = {lens, block};
+      end
+    end
+    tp_start = {};
+    tp_len = {};
+    tp_side = s;
+    tp_active = 1'b1;
+    for (int i = 0; i < ThroughputFrames; i++) enqueue(cls, 0, lens[i], EDIT_KEEP);
+    wait_idle();
+    tp_active = 1'b0;
+    if (tp_start.size() != ThroughputFrames) $fatal(1, "throughput run lost frames");
+    for (int i = 0; i + 1 < ThroughputFrames; i++) begin
+      if (tp_len[i] != lens[i]) $fatal(1, "throughput frame %0d out of order", i);
+      wire_time += real'(tp_len[i] + 20) * 8.0 / BitsPerCycle;
+    end
+    cycles = real'(tp_start[ThroughputFrames-1] - tp_start[0]);
+    side_name = s == SIDE_EXP ? "express" : "preemptable";
+    mix_name = len == 0 ? "IMIX" : $sformatf("%0d octets", len);
+    $display("tb_tx_port: %s side, class %0d, %s: %0.2f cycles per frame, wire %0.2f", side_name,
+             cls, mix_name, cycles / real'(ThroughputFrames - 1),
+             wire_time / real'(ThroughputFrames - 1));
+    if (cycles > wire_time)
+      $fatal(
+          1,
+          "side %0d needs %0.2f cycles per frame, the wire %0.2f",
+          s,
+          cycles / real'(ThroughputFrames - 1),
+          wire_time / real'(ThroughputFrames - 1)
+      );
+    checks++;
+  endtask
+
   task automatic expect_order(int s, int first, int order[$]);
     if (start_log[s].size() < first + order.size()) $fatal(1, "side %0d started too few frames", s);
     foreach (order[i]) begin
@@ -662,12 +768,17 @@ module tb_tx_port;
 
   initial begin
     int mark;
+    int tp_lens[4] = '{64, 65, 128, 0};
     for (int i = 0; i < NUM_CELLS; i++) begin
       owner[i] = -1;
       read_count[i] = 0;
       free_cells.push_back(i);
     end
-    for (int c = 0; c < NUM_CLASSES; c++) head_gap[c] = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      head_gap[c] = 0;
+      preempt_change[c] = 0;
+    end
+    foreach (grant_wait[s]) grant_wait[s] = 0;
     for (int s = 0; s < NUM_SIDES; s++) begin
       pos[s] = 0;
       started[s] = 1'b0;
@@ -677,6 +788,7 @@ module tb_tx_port;
     pipe_valid = '0;
     cfg = '0;
     cfg.preempt = 8'hF0;
+    preempt_prev = cfg.preempt;
     hold = 1'b0;
     gb_mode = 1'b0;
     head_valid = '0;
@@ -793,10 +905,23 @@ module tb_tx_port;
     sink_ready_pct = 100;
     rate_check = 1'b1;
     random_traffic(RandomFrames / 3, 1'b0);
-    rate_check   = 1'b0;
+    rate_check = 1'b0;
+
+    // Back-to-back frames of one class at 25 Gb/s, refills 3 cycles after a pop
+    cfg.preempt <= 8'hF0;
+    @(posedge clk);
+    late_refill = 1'b1;
+    bounded_grant = 1'b1;
+    sink_ready_pct = 100;
+    foreach (tp_lens[i]) begin
+      throughput(0, tp_lens[i]);
+      throughput(5, tp_lens[i]);
+    end
+    late_refill   = 1'b0;
+    bounded_grant = 1'b0;
 
     // Management port through the gearbox
-    rd_ready_pct = 70;
+    rd_ready_pct  = 70;
     gb_mode <= 1'b1;
     random_traffic(GearboxFrames, 1'b1);
     mgmt_ready_pct = 100;
