@@ -297,7 +297,10 @@ when the switch is idle.
 The descriptor pool has 16,384 entries. Each of the 72 queues keeps one
 empty entry as its tail, so up to 16,312 copies can be queued and
 ``FREE_DESC`` reads 16,312 when every queue is empty. A popped entry returns
-to the pool within 72 cycles.
+to the pool within 72 cycles. The queue manager links one copy per cycle, so
+multicast is limited to one queued copy per cycle for the whole switch, and a
+longer burst fills the commit FIFOs and is dropped at receive
+(``RX_DROP_COMMIT_FULL``).
 
 Transmission
 ------------

@@ -1,0 +1,18 @@
+// Test program: register and traffic helpers, and the tests
+
+package bj_tb_test_pkg;
+  import bj_pkg::*;
+  import bj_tb_pkg::*;
+
+  class bj_test_env;
+    virtual bj_tb_if vif;
+
+    function new(virtual bj_tb_if harness);
+      vif = harness;
+    endfunction
+
+    `include "bj_tb_env.svh"
+    `include "bj_tests.svh"
+  endclass
+
+endpackage
