@@ -73,6 +73,8 @@ test: cases $(BUILD)/tests.txt
 mutants:
 	JOBS=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) BUILD=$(BUILD) dv/mutants/run.sh
 
+include syn/synth.mk
+
 clean:
 	rm -rf $(BUILD)
 

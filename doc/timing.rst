@@ -1,0 +1,265 @@
+Timing
+======
+
+We synthesize each unit with the OpenROAD flow on ASAP7 (RVT cells, slow
+corner WC) and time it against one 320 MHz clock, ``clk_i`` with a period of
+3,125 ps. All figures in this document are in picoseconds. The flow reads the
+whole file list with the slang front end, defines ``SYNTHESIS`` and
+``BJ_MACROS``, and keeps the hierarchy of large modules. With ``BJ_MACROS``,
+``bj_ram_sp`` and ``bj_ram_tp`` arrays over 4,096 bits become tiles of
+``fakeram7_*`` and ``fakeregfile_128x64``, and the flow treats those as black
+boxes with the Liberty timing of the platform.
+
+Running it
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make synth``
+     - Whole switch (``bj_tsn_switch``) at full size
+   * - ``make synth-unit UNIT=<module>``
+     - One unit top at full size, ``PORT`` = 0 where the unit has it
+   * - ``make synth-unit UNIT=<module> REDUCED=1``
+     - The same with ``BJ_REDUCED``, in a separate build folder
+   * - ``STAGE=place syn/timing.sh <module>``
+     - Floorplan and placement, then timing with wires estimated from the
+       placed pins
+
+The flow writes into ``../build/syn`` beside the repository (set
+``SYN_WORK`` to move it). The script prints the cell count, the worst setup
+slack (WNS), the total negative slack (TNS), the worst hold slack and the
+worst path for each pair of start and end registers, with the number of
+cells on it. The full report, with the three worst paths cell by cell, is
+``reports/asap7/<module>/<full|reduced>/timing_<stage>.txt`` in that folder.
+Synthesis takes from one minute (``bj_time_gate``) to about 15 minutes
+(``bj_queue_manager``) on one core, and ``bj_buffer_manager`` takes about
+45 minutes.
+
+Constraints
+-----------
+
+Every data port has an input or output delay of 25 % of the period (781 ps)
+for setup and 5 % (156 ps) for hold, because each port faces a register of a
+neighbouring unit through a little logic. Inputs are driven by ``BUFx2`` and
+outputs carry 4 fF. ``rst_ni`` is a false path. Before placement we also
+switch off recovery and removal checks, because the reset net has thousands
+of sinks and no buffers yet. There is no clock uncertainty, and the clock is
+ideal.
+
+Netlist and buffered figures
+----------------------------
+
+A synthesized netlist has zero wire delay but also no buffering of its own
+beyond what ABC adds. A net that drives every address pin of a row of macro
+tiles then shows several nanoseconds on one gate (an ``AO21x1`` driving 256
+``fakeregfile_128x64`` address pins takes 8.2 ns), which placement would
+never leave. The script therefore reports each netlist twice: as
+synthesized (*netlist*), and after ``repair_design -pre_placement`` has
+buffered it to the Liberty slew, capacitance and fanout limits, still with
+zero wire delay (*buffered*). The buffered figure is the one to design
+against. The placement trial below shows what wires add.
+
+Results
+-------
+
+Full size, slow corner, measured with ``make synth-unit UNIT=<module>``.
+WNS is the worst setup slack and is positive when the unit meets timing.
+The cell count is that of the buffered netlist, with each macro tile
+counted as one cell.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (buffered)
+     - WNS netlist
+     - TNS netlist
+     - WNS buffered
+     - TNS buffered
+     - Hold WNS
+   * - ``bj_rx_adapter``
+     - 46,376
+     - 1,081
+     - 0
+     - 835
+     - 0
+     - 81
+   * - ``bj_buffer_manager``
+     - 354,897 (netlist)
+     - 545
+     - 0
+     - not finished
+     -
+     - 48
+   * - ``bj_fwd_pipeline``
+     - 40,193
+     - −2,267
+     - −2,538,580
+     - 1,884
+     - 0
+     - 67
+   * - ``bj_commit``
+     - 123,185
+     - 1,587
+     - 0
+     - 1,531
+     - 0
+     - 84
+   * - ``bj_queue_manager``
+     - 160,738
+     - −6,664
+     - −13,808,113
+     - 226
+     - 0
+     - 79
+   * - ``bj_tx_port``
+     - 95,939
+     - −818
+     - −261,616
+     - −1,190
+     - −394,430
+     - 67
+   * - ``bj_mgmt``
+     - 55,555
+     - 1,240
+     - 0
+     - 1,104
+     - 0
+     - 67
+   * - ``bj_time_gate``
+     - 5,987
+     - 1,330
+     - 0
+     - 1,292
+     - 0
+     - 73
+   * - ``bj_tsn_switch``
+     - not finished
+     -
+     -
+     -
+     -
+     -
+
+Worst paths
+-----------
+
+One line per failing or tightest path group, buffered figures, instance
+paths below the unit top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack
+     - Cells
+     - Path
+   * - ``bj_tx_port``
+     - −1,190
+     - 101
+     - ``u_adapter/g_side[*].u_editor``: ``s1_first_q`` selects ``crc_in``,
+       ``u_crc`` folds 16 octets one after the other under ``s1_beat_q.keep``,
+       and ``fcs`` is shifted into ``fcs_beat`` and registered in
+       ``tx_beat_o``. The same cone ends in ``spill_q`` (−1,149) and
+       ``crc_q`` (−1,026). The CRC and the FCS insertion need two stages.
+   * - ``bj_queue_manager``
+     - 226
+     - 53
+     - ``enq_req_i`` to the frame and cell counters of every queue
+       (``g_port[*].g_class[*].u_queue``, ``cells_o`` and ``frames_o``) and
+       to ``free_desc_o``. This passes without wires but has the least
+       margin of the passing units. As synthesized,
+       ``g_port[0].g_class[5].u_queue.tail_o`` through ``u_service_arb`` to
+       the read address of ``u_entries`` (one gate on 256 macro pins) failed
+       by 6,664, and ``link_desc`` to its write address by 2,880.
+   * - ``bj_rx_adapter``
+     - 835
+     - 51
+     - ``g_side[*].u_context``: ``check2_crc_q`` to ``buf_req_q`` and
+       ``buf_end_q``. Passes with a quarter of the period to spare.
+   * - ``bj_fwd_pipeline``
+     - 1,884
+     - 13
+     - ``cfg_i`` to the read enable of ``u_vlan.u_ram`` (tile row 23). As
+       synthesized, ``init_done_o`` to the write address of
+       ``u_fdb/u_copy_a`` and ``u_copy_b`` (160 macro pins on one gate)
+       failed by 2,267 and is gone once buffered.
+   * - ``bj_commit``
+     - 1,531
+     - 14
+     - ``res_i`` to ``g_context[2].u_context/u_res_fifo`` (``mem_q``,
+       ``wr_ptr_q``)
+   * - ``bj_mgmt``
+     - 1,104
+     - 32
+     - ``s_axil_awaddr_i`` through the address decode to
+       ``u_axil.s_axil_bresp_o`` and the ``u_regs`` registers
+   * - ``bj_time_gate``
+     - 1,292
+     - 26
+     - ``ctl_i`` to ``sec_offset_q`` and ``ns_offset_q``
+   * - ``bj_buffer_manager``
+     - 545 (netlist)
+     - 23
+     - ``rd_req_i`` and ``wr_valid_i`` straight through the bank arbiters
+       to ``wr_ready_o`` and ``rd_ready_o``, a path from port to port that
+       spends half the period in the neighbours' budgets. Register paths
+       start at 1,211 (``wr_valid_i`` to ``u_discard/queue_q``).
+
+Placement trial
+---------------
+
+We placed two units with ``STAGE=place`` (floorplan at 40 % utilization,
+global placement, ``repair_design`` and detailed placement) and timed them
+with wire parasitics estimated from the placed pins. Recovery and removal
+are checked here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - WNS netlist
+     - WNS buffered
+     - WNS placed
+     - Worst placed path
+   * - ``bj_time_gate``
+     - 6,244
+     - 1,330
+     - 1,292
+     - 1,177
+     - ``ctl_i`` to ``sec_offset_q`` (19 cells)
+   * - ``bj_fwd_pipeline`` (reduced)
+     - 22,763
+     - n/a
+     - n/a
+     - 1,344
+     - ``cfg_i`` to the read address of ``u_vlan.u_ram`` (tile row 28,
+       12 cells)
+
+In ``bj_fwd_pipeline`` the placer's ``repair_design`` inserted 2,635
+buffers on 521 nets that broke slew or capacitance limits, and the
+``init_done_o`` net that failed by 2,267 in the netlist no longer shows
+among the worst paths. Detailed placement of that unit failed on one buffer
+(``DPL-0036``), so its figure is taken after global placement and repair,
+before legalization. Wires cost 115 ps on ``bj_time_gate``. In ``bj_fwd_pipeline`` the path
+from ``cfg_i`` to the address of the VLAN table, whose 32 tiles are spread
+over the block, lost about 650 ps (1,989 buffered, 1,344 placed). The VLAN
+table has the same size in both builds, so the comparison holds even though
+only the placed run is reduced.
+
+What was not run
+----------------
+
+``make synth`` on the whole switch had not finished when this table was
+written. Its hierarchical synthesis maps each kept module with ABC in turn,
+and after 80 minutes it had mapped about 90 modules, the
+transmit ports among them, and was still going. ``bj_buffer_manager`` spent about 40 minutes in ABC on its own
+top level, and its buffered timing had not finished. No unit was taken through
+clock tree synthesis or routing, so hold figures use an ideal clock and
+mean little. Only the slow corner (WC) is timed. The figures belong to the
+RTL as it stood when they were measured and will move as the units change. The reduced
+builds were used only for the placement trial.

@@ -1,0 +1,47 @@
+# OpenROAD flow design configuration for ASAP7. UNIT picks the top module
+# (default: the whole switch), REDUCED=1 adds BJ_REDUCED.
+
+BJ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+UNIT ?= bj_tsn_switch
+REDUCED ?= 0
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export FLOW_VARIANT = $(if $(filter 1,$(REDUCED)),reduced,full)
+export WORK_HOME ?= $(abspath $(BJ_ROOT)/../build/syn)
+
+# Expand the nested file lists into absolute paths
+BJ_EXPAND := f() { while read -r word path; do case "$$word" in -f) f < "$$path" ;; +incdir*|'') ;; *) echo "$(BJ_ROOT)/$$word" ;; esac; done; }
+export VERILOG_FILES := $(shell cd $(BJ_ROOT) && $(BJ_EXPAND) && f < rtl/bj_tsn_switch.f)
+export VERILOG_INCLUDE_DIRS = $(BJ_ROOT)/rtl/common
+export VERILOG_DEFINES = -D BJ_MACROS $(if $(filter 1,$(REDUCED)),-D BJ_REDUCED)
+ifneq ($(filter bj_rx_adapter bj_tx_port,$(UNIT)),)
+export VERILOG_TOP_PARAMS = PORT 0
+endif
+export SDC_FILE = $(BJ_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 1
+
+# An empty adder map keeps the Kogge-Stone carry chains. With the platform's
+# full-adder map every add becomes a ripple chain.
+export ADDER_MAP_FILE :=
+
+# Memory macros behind bj_ram_sp and bj_ram_tp
+BJ_MACRO_NAMES = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(BJ_MACRO_NAMES),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(BJ_MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement, used only by the placement trial
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+export MACRO_PLACE_HALO = 2 2
+export SKIP_INCREMENTAL_REPAIR ?= 1
