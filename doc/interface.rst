@@ -148,9 +148,13 @@ A frame with several errors counts once, under the first of ``TUSER``,
 also counted in ``COMMIT_COUNT[RX_ERROR]``. The ``RX_FRAMES`` counters count
 every frame that was not dropped at receive.
 
-``tready`` is low only before ``INIT_DONE`` and for short waits on a memory
-bank. The longest such wait is given in ``doc/rx_adapter.rst``. The MAC's
-receive FIFO must be sized for it.
+``tready`` is low only before ``INIT_DONE`` and for short waits. A cell write
+waits at most 119 cycles for its bank, so ``tready`` is low for at most 120
+cycles on that account (``doc/rx_adapter.rst`` and
+``doc/buffer_manager.rst``). Waits for a pre-allocated cell and for a place
+in the header FIFO have no stated bound yet. The testbench's MAC receive
+FIFO of 256 octets has never overflowed, but the MAC's FIFO must be sized for
+the bank bound at least.
 
 Management port
 ---------------
@@ -316,6 +320,13 @@ already on the preemptable side goes on, because cutting it is the MAC merge
 sublayer's job. ``hold_req_o`` follows ``PORT_CTRL.SW_HOLD`` one cycle after
 the register write takes effect. A frame starts in the cycle its first beat
 is offered (``tvalid`` rises).
+
+Each port takes up to two frames of every class out of their queue before it
+sends them and reads their first two cells, so that short frames can follow
+each other at line rate. Such frames no longer count in ``QUEUE_FRAMES``, and
+a cell's admission charge is released once every copy has read it, which for
+the first two cells can be before the frame is sent. A stalled egress
+therefore holds two frames of each class outside its queues.
 
 An express frame is eligible when it is at the head of its queue with its
 first two cells staged in the transmit adapter, no higher express class is

@@ -26,7 +26,8 @@ synchronizer model, the DUT and the bus-functional models.
        wire, and a preemptable frame is cut for a waiting express frame once
        its fragment has 60 octets and at least 64 octets remain, so frames
        under 124 octets are never cut. Each side has a 256-octet receive FIFO
-       that fails the test when it overflows.
+       that fails the test when it overflows. The beats taken by the switch are
+       counted per side, so a test can assert reset at an exact beat.
    * - Transmit MAC (``bj_tb_tx_mac``)
      - A 128-octet FIFO per side, drained onto one wire at line rate.
        ``tready`` falls when the FIFO is full, when a test stalls the port,
@@ -93,79 +94,156 @@ Tests
      - Unicast through static entries on every port at every legal speed,
        64 to 1,518 octets and jumbo frames to 9,216
      - Forwarding, Transmission
-     - Fails at the idle check (``FREE_DESC``), all else passes
+     - Passes
    * - ``unicast_all``
      - Every port, the host included, to every other port
      - Forwarding, Ordering
-     - Fails at the idle check (``FREE_DESC``), all else passes
+     - Passes
    * - ``flood_mcast``
      - Broadcast, unknown unicast, multicast groups, traps to the host with
        sideband and timestamp, directed host frames, a disabled port
      - Forwarding, Management port
-     - Fails at the idle check (``FREE_DESC``), all else passes
+     - Passes
    * - ``vlan_edits``
      - Membership, ingress filter, acceptable frame types, PVID and default
        PCP, push, pop and rewrite with FCS, tagged 64 to 67-octet frames
        padded to 64 at an untag port
      - Forwarding, DR10
-     - Fails at the idle check (``FREE_DESC``), all else passes
+     - Passes
    * - ``errors``
      - ``tuser``, bad FCS, runts, oversize frames, frames ending on the
        first beat, a disabled port, and their counters
      - Stream format
-     - Fails at the idle check (``FREE_DESC``), all else passes
+     - Passes
    * - ``preempt_suspend``
      - Express frames arriving while the same port's preemptable frame is
        suspended on its receive wire, both bound for one egress
      - Requirements corner case
-     - Fails at the idle check (``FREE_DESC``), all else passes
+     - Passes
    * - ``hold``
      - No preemptable frame starts under ``SW_HOLD``, release resumes,
        preemption going inactive under hold, ``PORT_PREEMPT`` changed under
        traffic
      - Transmission
-     - Fails at the idle check (``FREE_DESC``), all else passes
+     - Passes
    * - ``express_delay``
      - Cycles from ``exp_eligible_o`` to the express first beat with
        preemptable frames in progress, all eight ports together, at most 8
      - Express delay, DR5
-     - Worst delay 3 cycles over 240 frames. Fails at the idle check (``FREE_DESC``)
+     - Passes. Worst delay 3 cycles over 240 frames
    * - ``tput_64``, ``tput_65``, ``tput_imix``
      - Every egress at 100% of line rate over 200,000 cycles with
        store-and-forward unicast permuted between ports of equal speed, no
        drop
      - Throughput target, DR8
-     - Every egress at 100% (IMIX 99.999% or better). Fails at the idle check (``FREE_DESC``)
+     - Passes. Every egress at 100% (IMIX 99.999% or better)
    * - ``reset_traffic``
      - A broadcast storm fills the buffer, counters add up, reset under
        traffic, an access in the first cycle after it, then traffic again
        with every frame accounted for
      - Requirements corner case, Clock and reset
-     - Fails at the idle check (``FREE_DESC``), all else passes
+     - Passes
    * - ``dr1_pool``
      - Multicast into a nearly empty descriptor pool, lost copies match the
        drop counters, every cell and descriptor free at idle
      - DR1
-     - Fails at the idle check (``FREE_DESC``), all else passes
+     - Passes
+   * - ``reset_tail``
+     - Reset after exactly 8 beats of a 256-octet frame whose rest reads as a
+       frame to 01-80-C2-00-00-0E, a register read in the first cycle after
+       reset, the rest of the frame delivered after initialization with
+       ``tuser`` low, then a frame and a trap through the same port. Run on
+       port 0 express and port 5 preemptable
+     - Clock and reset, Stream format
+     - Passes
+   * - ``queue_thresholds``
+     - With two egresses stalled behind frames from another port, a burst of class 5
+       into one of them against ``QUEUE_FRAME_THRESHOLD[5]`` of 4 and then
+       ``QUEUE_CELL_THRESHOLD[5]`` of 10. The copies that would make the queue
+       hold more are dropped, the queue reaching the threshold exactly is
+       not, and a smaller frame after a drop can still fit. ``QUEUE_FRAMES``,
+       ``TAIL_DROP`` of every port and class and ``COMMIT_COUNT[QUEUE]`` are
+       read while held, the second egress fills its own class 5 queue to the
+       threshold, class 1 passes the threshold with no drop, and a broadcast
+       loses only its copies to the two full queues
+     - Queues and admission, Ordering
+     - Passes
+   * - ``adm_thresholds``
+     - With one egress stalled, frames of one size from each context
+       against ``PORT_ADM_THRESHOLD`` (18 cells), ``CLASS_THRESHOLD[3]``
+       (10 cells), a port threshold of 0, and reserves of 8 (express) and 0
+       (preemptable). With frames of n cells and a limit L, at least
+       ceil(L / n) frames must go in, because the count is below L before
+       each of them, and at most floor(L / n) + 1, because one frame in flight
+       may pass L. Nothing passes a limit of 0. ``RX_DROP_ADMISSION``, ``CTX_USED``
+       and ``CLASS_USED`` are read while held, and every count, ``FREE_CELLS``
+       (16,330) and the scoreboard are checked after release
+     - Queues and admission
+     - Passes. Both express contexts under the reserve of 8 took one frame
+       beyond it (3 frames of 4 cells, 5 of 2 cells)
 
 Failures
 --------
 
+No test fails today. ``FREE_DESC`` at idle was once expected at 16,384; the
+specification now gives 16,312, because every queue keeps one empty tail entry.
+
+Planned cases
+-------------
+
+These cases wait for features that are not built. Each gets its test when the
+feature lands, under the name given here.
+
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Stimulus
-     - Expected
-     - Seen
-   * - Descriptor count at idle
-     - Any traffic test, ``FREE_DESC`` read at idle (also right after
-       initialization)
-     - 16,384, the size of the pool
-     - 16,312. With 2,040 frames of eight copies queued it reads 1 to 3
-
-Every other check of the traffic tests passes before the idle check is
-reached, including the counters and the free cells at idle.
+   * - Test
+     - Case
+     - Covers
+   * - ``ct_ring_free``
+     - 64-octet express frames cut through between two 1 Gb/s ports for
+       longer than the buffer would last if cells leaked, then every cell free
+       at idle
+     - R1
+   * - ``ct_runt``
+     - A 48-octet express runt cuts through: it leaves stomped, and the next
+       frame of the context leaves intact
+     - R2
+   * - ``ct_two_claims``
+     - Two express frames cut through to one 25 Gb/s egress in consecutive
+       cycles with the gate closing in 3 us: no frame runs past the close
+     - R6
+   * - ``ct_order``
+     - A stored frame waits in commit behind a broadcast burst while a later
+       frame of the context could cut through
+     - DR3
+   * - ``ct_latency``
+     - Cut-through latency at 1, 2.5, 10 and 25 Gb/s with other express
+       headers arriving at once
+     - DR6
+   * - ``lag_inactive``
+     - Preemption inactive, a 1,518-octet preemptable frame on the wire and an
+       express frame whose gate closes before it could leave: not started
+     - R4
+   * - ``hold_release``
+     - A release entry shorter than the hold advance, and a list swap onto a
+       release entry: hold stays asserted for the next window
+     - R5
+   * - ``gate_swap``
+     - Admin list swapped mid-window with a base time in the past: hold edges
+       and no frame past a close
+     - DR2
+   * - ``gate_step``
+     - Offset step forward and back with 32-cycle lists: every gate change
+       against the model
+     - DR4
+   * - ``stats_line_rate``
+     - Every counter against the model at line rate with 64-octet frames
+     - DR8
+   * - ``ipv_admission``
+     - A stream gate's IPV moves frames to another class under traffic: every
+       admission counter back to zero at idle
+     - DR9
 
 Assumptions
 -----------
@@ -191,6 +269,12 @@ view.
   copy per cycle, so host frames are sent at most one per 32 cycles. The
   storm and pool tests check instead that every missing copy is matched by a
   counted drop (``TAIL_DROP``, or a whole-frame drop times the copy count).
+* The threshold tests predict their drops in the test itself. A blocked
+  transmitter may still take frames out of its queues and read their cells,
+  which releases their charge, up to the two frames per class that the specification gives. The tests stall
+  the egress behind two frames from another port in class 7 and in every
+  class they use, and expect those frames, and no frame of the test, to have
+  left the queue.
 
 The MAC transmit FIFO holds 128 octets unless ``+TX_FIFO=<octets>`` says
 otherwise. A larger FIFO is useful to tell a slow egress from a starved one.

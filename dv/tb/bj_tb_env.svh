@@ -110,10 +110,12 @@ function int port_addr(int p, int off);
   return REG_PORT_BASE + PORT_STRIDE * p + off;
 endfunction
 
-// Reset through the synchronizer; an optional read goes out in the first cycle after it
-task reset_dut(int cycles = 8);
+// Reset through the synchronizer; an optional read goes out in the first cycle after it.
+// With now set, reset asserts at once, so a caller waiting on a negedge can cut a frame
+// at an exact beat.
+task reset_dut(int cycles = 8, bit now = 0);
   rx_fifo_check = 0;
-  @(negedge vif.clk);
+  if (!now) @(negedge vif.clk);
   vif.tb_rst_n = 1'b0;
   model.reset();
   sb.flush();

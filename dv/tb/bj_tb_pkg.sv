@@ -612,6 +612,10 @@ package bj_tb_pkg;
     bj_scoreboard sb;
     bj_time_model tm;
 
+    // Captured value of the last CAPTURE, when known
+    bit cap_known;
+    bj_time_value cap_value;
+
     // Register state
     logic [31:0] regs[int];
     logic [29:0] vlan_tbl[int];
@@ -838,10 +842,6 @@ package bj_tb_pkg;
         default: return RESP_SLVERR;
       endcase
     endfunction
-
-    // Captured value of the last CAPTURE, when known
-    bit cap_known;
-    bj_time_value cap_value;
 
     function void time_control(logic [2:0] ctl, longint w);
       if (ctl[0]) begin
@@ -1078,19 +1078,17 @@ package bj_tb_pkg;
           if (entry >= 0) begin
             logic [70:0] e;
             e = fdb_entry[entry];
-            if (!da[40] && !e[60]) begin
-              dest   = 9'(1 << e[64:61]);
-              reason = REASON_FORWARD;
-            end else if (da[40] && e[60]) begin
-              dest   = mcast_tbl.exists(e[69:61]) ? mcast_tbl[e[69:61]] : 0;
-              reason = REASON_FORWARD;
-            end
+            reason = REASON_FORWARD;
+            if (e[60]) dest = mcast_tbl.exists(e[69:61]) ? mcast_tbl[e[69:61]] : 0;
+            else dest = 9'(1 << e[64:61]);
           end
         end
         dest &= vlan[8:0];
         dest[p] = 0;
       end
-      for (int q = 0; q < NUM_PORTS; q++) if (!port_enabled(q)) dest[q] = 0;
+      // Traps reach port 8 whatever its enable
+      for (int q = 0; q < NUM_PORTS; q++)
+        if (!port_enabled(q) && reason != REASON_TRAP) dest[q] = 0;
       if (dest == 0) begin
         commit[DROP_NO_DEST]++;
         return;
@@ -1183,6 +1181,7 @@ package bj_tb_pkg;
   bit rx_fifo_check = 1;
   int rx_fifo_peak;
   int rx_busy[NUM_PORTS];
+  int rx_beats[NUM_NET_PORTS][NUM_SIDES];
 
   // Wire figures per egress
   bit measure;

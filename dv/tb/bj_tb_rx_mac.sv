@@ -177,6 +177,7 @@ module bj_tb_rx_mac
           model.rx_accept(f);
         end
         consumed[s] += beat_octets[s];
+        rx_beats[PORT][s]++;
         fifo_level[s] -= beat_octets[s];
         if (consumed[s] == f.data.size()) begin
           void'(delivery[s].pop_front());

@@ -905,6 +905,529 @@ task test_dr1_pool();
   check_idle();
 endtask
 
+// Frames of an exact length, untagged or priority-tagged with a PCP
+function bj_frame sized_frame(int length, logic [47:0] da, int src_port, int pcp = -1);
+  bj_template t;
+  octets_t body;
+  bj_frame f;
+  t = new();
+  repeat (12) body.push_back(8'h00);
+  if (pcp >= 0) begin
+    body.push_back(8'h81);
+    body.push_back(8'h00);
+    body.push_back({3'(pcp), 5'b0});
+    body.push_back(8'h00);
+  end
+  body.push_back(8'h88);
+  body.push_back(8'hB5);
+  while (body.size() < length - 4) body.push_back(8'(rnd()));
+  t.data = with_fcs(body);
+  t.good = 1;
+  f = make_frame(t, da, station_mac(src_port), 0, next_id);
+  next_id++;
+  return f;
+endfunction
+
+function int cells_of(int length);
+  return (length + CELL_OCTETS - 1) / CELL_OCTETS;
+endfunction
+
+// Received frames that have no commit outcome yet
+task frames_uncommitted(output int pending);
+  logic [31:0] value;
+  pending = 0;
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      reg_read(port_addr(p, PREG_RX_FRAMES + 4 * s), value);
+      pending += int'(value);
+    end
+  for (int d = 0; d < NUM_DROP_CAUSES; d++) begin
+    reg_read(REG_COMMIT_COUNT + 4 * d, value);
+    pending -= int'(value);
+  end
+endtask
+
+// Wait until every source is drained and its frames are committed
+task settle(int extra = 400);
+  longint last_beat;
+  int pending;
+  while (sources_busy()) wait_cycles(20);
+  last_beat = cycle;
+  wait_cycles(extra);
+  forever begin
+    frames_uncommitted(pending);
+    if (pending <= 0 || cycle - last_beat > 50000) break;
+    wait_cycles(200);
+  end
+  $display("FIGURE settle %0d cycles from the last beat, %0d frames left without commit",
+           cycle - last_beat, pending);
+endtask
+
+// Scoreboard and model edits for drops the model does not predict
+function void unexpect_copy(int id, int egress);
+  longint key;
+  bj_expect e;
+  bj_expect_list l;
+  key = longint'(id) * 16 + egress;
+  check(sb.by_key.exists(key), $sformatf(
+        "no copy of frame id %0d predicted at egress %0d", id, egress));
+  e = sb.by_key[key];
+  l = sb.lists[e.order_key];
+  for (int i = 0; i < l.items.size(); i++)
+  if (l.items[i] == e) begin
+    l.items.delete(i);
+    break;
+  end
+  sb.remove_key(e);
+  sb.predicted_copies[id]--;
+  if (sb.predicted_copies[id] == 0) sb.predicted_copies.delete(id);
+endfunction
+
+int tail_expected[NUM_PORTS][NUM_CLASSES];
+
+function void expect_tail_drop(bj_frame f, int egress, int tclass, bit last_copy);
+  unexpect_copy(f.id, egress);
+  tail_expected[egress][tclass]++;
+  if (last_copy) begin
+    model.commit[DROP_NONE]--;
+    model.commit[DROP_QUEUE]++;
+  end
+endfunction
+
+function void expect_refused(bj_frame f);
+  check(f.accepted, $sformatf("frame id %0d never reached the switch", f.id));
+  for (int q = 0; q < NUM_PORTS; q++)
+  if (sb.by_key.exists(longint'(f.id) * 16 + q)) unexpect_copy(f.id, q);
+  model.rx_frames[f.port][f.side]--;
+  model.rx_drop[f.port][DROP_IDX_ADMISSION]++;
+  model.commit[DROP_NONE]--;
+endfunction
+
+// Queue and charge state of some ports, one line each
+task show_held(string label, int ports[$]);
+  logic [31:0] value;
+  foreach (ports[i]) begin
+    string line;
+    int p;
+    p = ports[i];
+    line = $sformatf("%s port %0d: queue frames", label, p);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      reg_read(port_addr(p, PREG_QUEUE_FRAMES + 4 * c), value);
+      line = {line, $sformatf(" %0d", value)};
+    end
+    line = {line, ", tail drops"};
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      reg_read(port_addr(p, PREG_TAIL_DROP + 4 * c), value);
+      line = {line, $sformatf(" %0d", value)};
+    end
+    line = {line, ", class cells"};
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      reg_read(port_addr(p, PREG_CLASS_USED + 4 * c), value);
+      line = {line, $sformatf(" %0d", value)};
+    end
+    line = {line, ", context cells"};
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      reg_read(REG_CTX_USED + 4 * (2 * p + s), value);
+      line = {line, $sformatf(" %0d", value)};
+    end
+    reg_read(port_addr(p, PREG_RX_DROP + 4 * DROP_IDX_ADMISSION), value);
+    line = {line, $sformatf(", admission drops %0d", value)};
+    $display("%s", line);
+  end
+endtask
+
+// Stall both sides of an egress behind frames from port 7. A blocked transmitter may still
+// take frames out of its queues and read their cells, so two frames of every class a test
+// uses go first and absorb that read-ahead. The test's own frames stay queued and charged.
+task plug_egress(int egress, int classes[$]);
+  tx_stall[egress][SIDE_EXP] = 1;
+  tx_stall[egress][SIDE_PRE] = 1;
+  for (int k = 0; k < 2; k++) send(7, 0, sized_frame(256, station_mac(egress), 7, 7));
+  foreach (classes[i])
+    for (int k = 0; k < 2; k++) send(7, 0, sized_frame(256, station_mac(egress), 7, classes[i]));
+endtask
+
+task release_egress(int egress);
+  tx_stall[egress][SIDE_EXP] = 0;
+  tx_stall[egress][SIDE_PRE] = 0;
+endtask
+
+// Reset in mid-frame
+
+localparam int CUT_BEATS = 8;
+localparam int CUT_OCTET = CUT_BEATS * KEEP_W;
+
+// A 256-octet frame whose octets from the cut on read as a trapped frame with an id
+function bj_frame cut_frame(int p);
+  bj_frame f;
+  octets_t body;
+  octets_t da;
+  octets_t sa;
+  f = sized_frame(256, station_mac(fast_peer(p)), p);
+  body = strip_fcs(f.data);
+  da = mac_octets(LINK_LOCAL | 48'h0E);
+  sa = mac_octets(station_mac(3));
+  for (int i = 0; i < 6; i++) begin
+    body[CUT_OCTET+i]   = da[i];
+    body[CUT_OCTET+6+i] = sa[i];
+  end
+  body[CUT_OCTET+12] = 8'h88;
+  body[CUT_OCTET+13] = 8'hB5;
+  body[CUT_OCTET+14] = ID_MAGIC;
+  body[CUT_OCTET+15] = 8'(f.id >> 16);
+  body[CUT_OCTET+16] = 8'(f.id >> 8);
+  body[CUT_OCTET+17] = 8'(f.id);
+  f.data = with_fcs(body);
+  return f;
+endfunction
+
+task test_reset_tail();
+  int source[2] = '{0, 5};
+  int side  [2] = '{SIDE_EXP, SIDE_PRE};
+  reset_and_init();
+  setup_switch();
+  record_idle_cells();
+
+  for (int round = 0; round < 2; round++) begin
+    int p;
+    int s;
+    int base;
+    longint deadline;
+    bj_frame f;
+    octets_t tail;
+    bj_axil_cmd first_read;
+    p = source[round];
+    s = side[round];
+    f = cut_frame(p);
+    for (int i = CUT_OCTET; i < f.data.size(); i++) tail.push_back(f.data[i]);
+    check(fcs_ok(f.data) && !fcs_ok(tail) && read_id(tail) == f.id,
+          "cut frame not built as intended");
+
+    // Reset once the switch has taken exactly eight beats
+    base = rx_beats[p][s];
+    send(p, s, f);
+    deadline = cycle + 5000;
+    while (rx_beats[p][s] - base < CUT_BEATS) begin
+      @(negedge vif.clk);
+      check(cycle < deadline, $sformatf("port %0d took no %0d beats of the frame", p, CUT_BEATS));
+    end
+    check(
+        rx_beats[p][s] - base == CUT_BEATS, $sformatf(
+        "port %0d took %0d beats before the reset, wanted %0d", p, rx_beats[p][s] - base, CUT_BEATS
+        ));
+    reset_dut(8, 1);
+
+    // Access in the first cycle after reset, ports enabled before INIT_DONE
+    first_read = new_cmd(0, port_addr(p, PREG_RX_ERR + 4 * ERR_IDX_FCS), 0, 0);
+    axil_read_q.push_back(first_read);
+    for (int q = 0; q < NUM_PORTS; q++) port_set(q, 1, (q < NUM_FAST_PORTS) ? 3 : 2);
+    while (!first_read.done) @(posedge vif.clk);
+    check(first_read.t_issue < release_cycle, "first read not issued before the reset release");
+    check(first_read.resp == RESP_OKAY && first_read.data == 0, $sformatf(
+          "RX_ERR_FCS read in the first cycle after reset: 0x%08x response %0d",
+          first_read.data,
+          first_read.resp
+          ));
+    $display("FIGURE first_read_handshake %0d cycles", first_read.t_handshake - release_cycle);
+    wait_init();
+
+    // The tail comes in after initialization and is discarded
+    settle();
+    check(model.accepted_first_beats[p] == 1, $sformatf(
+          "port %0d: %0d frames after the reset, expected the tail only",
+          p,
+          model.accepted_first_beats[p]
+          ));
+    reg_expect(port_addr(p, PREG_RX_ERR + 4 * ERR_IDX_FCS), 1, "RX_ERR_FCS after the tail");
+    reg_expect(port_addr(p, PREG_RX_FRAMES + 4 * s), 1, "RX_FRAMES after the tail");
+    reg_expect(REG_COMMIT_COUNT + 4 * DROP_RX_ERROR, 1, "COMMIT_COUNT[RX_ERROR] after the tail");
+    reg_expect(port_addr(MGMT_PORT, PREG_TX_FRAMES), 0, "port 8 TX_FRAMES_EXP after the tail");
+    reg_expect(port_addr(MGMT_PORT, PREG_TX_FRAMES + 4), 0, "port 8 TX_FRAMES_PRE after the tail");
+    check_counters();
+
+    // The port forwards and traps as usual afterwards
+    vlan_set(1, 9'h1FF, 9'h1FF, 1);
+    for (int q = 0; q < NUM_PORTS; q++) fdb_add(station_mac(q), 1, 0, q);
+    send(p, s, sized_frame(256, station_mac(fast_peer(p)), p));
+    send(p, s, sized_frame(128, LINK_LOCAL | 48'h0E, p));
+    finish_traffic();
+  end
+endtask
+
+// Queue thresholds
+
+task test_queue_thresholds();
+  int Egress = 2;
+  int Other = 5;
+  int Cls = 5;
+  int OtherCls = 1;
+  int FrameLimit = 4;
+  int CellLimit = 10;
+  int lengths[2][$] = '{'{64, 300, 129, 1000, 64, 200, 77}, '{150, 256, 200, 129, 64, 100}};
+  int other_lengths[2][$] = '{'{64, 128, 256, 64}, '{256, 256, 100}};
+  logic [31:0] value;
+  reset_and_init();
+  setup_switch();
+  record_idle_cells();
+  foreach (tail_expected[p, c]) tail_expected[p][c] = 0;
+
+  // Class by default PCP: port 0 and 3 send class 5, port 1 class 1, port 7 class 7
+  reg_write(port_addr(0, PREG_VLAN), 32'(Cls << 12 | 1));
+  reg_write(port_addr(3, PREG_VLAN), 32'(Cls << 12 | 1));
+  reg_write(port_addr(1, PREG_VLAN), 32'(OtherCls << 12 | 1));
+  reg_write(port_addr(7, PREG_VLAN), 32'(7 << 12 | 1));
+
+  // Phase 0 limits frames, phase 1 cells
+  for (int phase = 0; phase < 2; phase++) begin
+    int frame_limit;
+    int cell_limit;
+    int frames;
+    int cells;
+    int admitted;
+    int other_admitted;
+    bj_frame burst[$];
+    bj_frame other_burst[$];
+    bj_frame bcast;
+    frame_limit = (phase == 0) ? FrameLimit : NUM_CELLS;
+    cell_limit  = (phase == 0) ? NUM_CELLS : CellLimit;
+    plug_egress(Egress, '{Cls, OtherCls});
+    plug_egress(Other, '{Cls});
+    settle();
+    reg_write(REG_QUEUE_FRAME_THRESHOLD + 4 * Cls, frame_limit);
+    reg_write(REG_QUEUE_CELL_THRESHOLD + 4 * Cls, cell_limit);
+    reg_expect(port_addr(Egress, PREG_QUEUE_FRAMES + 4 * Cls), 0, "queue empty before the burst");
+    reg_expect(port_addr(Other, PREG_QUEUE_FRAMES + 4 * Cls), 0, "queue empty before the burst");
+
+    // More frames than fit, and another class into the same egress
+    foreach (lengths[phase][i]) begin
+      bj_frame f;
+      f = sized_frame(lengths[phase][i], station_mac(Egress), 0);
+      burst.push_back(f);
+      send(0, SIDE_EXP, f);
+    end
+    for (int i = 0; i < 7; i++) send(1, i % 2, sized_frame(256, station_mac(Egress), 1));
+    settle();
+
+    // A copy is dropped when the queue would then hold more than a threshold
+    frames = 0;
+    cells = 0;
+    admitted = 0;
+    foreach (burst[i]) begin
+      int n;
+      n = cells_of(burst[i].data.size());
+      if (frames + 1 > frame_limit || cells + n > cell_limit) begin
+        expect_tail_drop(burst[i], Egress, Cls, 1);
+      end else begin
+        frames++;
+        cells += n;
+        admitted++;
+      end
+    end
+    check(admitted < burst.size() && (frames == frame_limit || cells == cell_limit),
+          "burst does not reach the threshold exactly");
+    show_held($sformatf("phase %0d burst", phase), '{Egress});
+
+    // The same class at another egress has a queue of its own, filled to the threshold
+    other_admitted = 0;
+    foreach (other_lengths[phase][i]) begin
+      bj_frame f;
+      f = sized_frame(other_lengths[phase][i], station_mac(Other), 3);
+      other_burst.push_back(f);
+      other_admitted++;
+      send(3, SIDE_EXP, f);
+    end
+    settle();
+    show_held($sformatf("phase %0d second egress", phase), '{Other});
+
+    // A broadcast loses only the copies of the two full queues
+    bcast = sized_frame(65, BROADCAST, 0);
+    send(0, SIDE_EXP, bcast);
+    settle();
+    expect_tail_drop(bcast, Egress, Cls, 0);
+    expect_tail_drop(bcast, Other, Cls, 0);
+    show_held($sformatf("phase %0d broadcast", phase), '{Egress, Other});
+
+    // Held state
+    reg_expect(port_addr(Egress, PREG_QUEUE_FRAMES + 4 * Cls), admitted, $sformatf(
+               "phase %0d QUEUE_FRAMES[%0d] of port %0d", phase, Cls, Egress));
+    reg_expect(port_addr(Other, PREG_QUEUE_FRAMES + 4 * Cls), other_admitted, $sformatf(
+               "phase %0d QUEUE_FRAMES[%0d] of port %0d", phase, Cls, Other));
+    for (int p = 0; p < NUM_PORTS; p++)
+    for (int c = 0; c < NUM_CLASSES; c++)
+    reg_expect(port_addr(p, PREG_TAIL_DROP + 4 * c), tail_expected[p][c], $sformatf(
+               "phase %0d TAIL_DROP[%0d] of port %0d", phase, c, p));
+    reg_expect(REG_COMMIT_COUNT + 4 * DROP_QUEUE, model.commit[DROP_QUEUE], $sformatf(
+               "phase %0d COMMIT_COUNT[QUEUE]", phase));
+    $display("queue_thresholds: phase %0d held %0d of %0d frames at cycle %0d", phase, admitted,
+             burst.size(), cycle);
+
+    // Release: every admitted frame leaves, in order
+    release_egress(Egress);
+    release_egress(Other);
+    wait_quiet();
+    sb.final_check();
+    reg_write(REG_QUEUE_FRAME_THRESHOLD + 4 * Cls, NUM_CELLS);
+    reg_write(REG_QUEUE_CELL_THRESHOLD + 4 * Cls, NUM_CELLS);
+  end
+  finish_traffic(0);
+  for (int p = 0; p < NUM_PORTS; p++)
+    for (int c = 0; c < NUM_CLASSES; c++)
+      reg_expect(port_addr(p, PREG_TAIL_DROP + 4 * c), tail_expected[p][c], $sformatf(
+                 "TAIL_DROP[%0d] of port %0d at the end", c, p));
+endtask
+
+// Admission thresholds and reserves
+
+class adm_run;
+  int port;
+  int side;
+  int tclass;
+  int length;
+  int count;
+  int limit;
+  bj_frame frames[$];
+endclass
+
+function adm_run new_run(int port, int side, int tclass, int length, int count, int limit);
+  adm_run r;
+  r = new();
+  r.port = port;
+  r.side = side;
+  r.tclass = tclass;
+  r.length = length;
+  r.count = count;
+  r.limit = limit;
+  return r;
+endfunction
+
+task start_run(adm_run r, int egress);
+  for (int k = 0; k < r.count; k++) begin
+    bj_frame f;
+    f = sized_frame(r.length, station_mac(egress), r.port, r.tclass);
+    r.frames.push_back(f);
+    send(r.port, r.side, f);
+  end
+endtask
+
+// A context is admitted while the count that limits it is below the limit, so at least
+// ceil(limit / n) frames of n cells go in. The count may pass the limit by one frame in
+// flight and no more, which allows one frame beyond limit / n. Nothing passes a limit of 0.
+function int run_min(adm_run r);
+  int n;
+  n = cells_of(r.length);
+  if (r.limit < 0) return r.count;
+  return ((r.limit + n - 1) / n < r.count) ? (r.limit + n - 1) / n : r.count;
+endfunction
+
+function int run_max(adm_run r);
+  int n;
+  n = cells_of(r.length);
+  if (r.limit < 0) return r.count;
+  if (r.limit == 0) return 0;
+  return (r.limit / n + 1 < r.count) ? r.limit / n + 1 : r.count;
+endfunction
+
+task test_adm_thresholds();
+  int Egress = 2;
+  int ReserveExp = 8;
+  adm_run runs[$];
+  adm_run late;
+  int ctx_expected[NUM_STREAMS];
+  int class_expected[NUM_PORTS][NUM_CLASSES];
+  int refused_expected[NUM_PORTS];
+  logic [31:0] value;
+  reset_and_init();
+  setup_switch();
+  record_idle_cells();
+  reg_write(port_addr(7, PREG_VLAN), 32'(7 << 12 | 1));
+  plug_egress(Egress, '{2, 3, 4, 5});
+  settle();
+
+  // Limits: port 0 by its port threshold, port 1 by class 3, port 3 by the express reserve
+  reg_write(REG_ADM_RESERVE_EXP, ReserveExp);
+  reg_write(REG_ADM_RESERVE_PRE, 0);
+  reg_write(port_addr(0, PREG_ADM_THRESHOLD), 18);
+  reg_write(port_addr(3, PREG_ADM_THRESHOLD), 0);
+  reg_write(REG_CLASS_THRESHOLD + 4 * 3, 10);
+  runs.push_back(new_run(0, SIDE_PRE, 2, 256, 8, 18));
+  runs.push_back(new_run(1, SIDE_PRE, 3, 150, 6, 10));
+  runs.push_back(new_run(1, SIDE_EXP, 4, 150, 5, -1));
+  runs.push_back(new_run(3, SIDE_EXP, 5, 100, 6, ReserveExp));
+  runs.push_back(new_run(3, SIDE_PRE, 5, 100, 3, 0));
+  foreach (runs[i]) start_run(runs[i], Egress);
+  settle();
+  show_held("first runs", '{0, 1, 3});
+
+  // Port 0 is over its threshold now, yet its express context is below the reserve
+  late = new_run(0, SIDE_EXP, 2, 256, 4, ReserveExp);
+  runs.push_back(late);
+  start_run(late, Egress);
+  settle();
+
+  // Charges while the egress holds every admitted frame
+  show_held("held", '{0, 1, 2, 3, 7});
+  foreach (ctx_expected[s]) ctx_expected[s] = 0;
+  foreach (class_expected[p, c]) class_expected[p][c] = 0;
+  foreach (refused_expected[p]) refused_expected[p] = 0;
+  foreach (runs[i]) begin
+    reg_read(REG_CTX_USED + 4 * (2 * runs[i].port + runs[i].side), value);
+    $display(
+        "adm_thresholds: port %0d side %0d class %0d, %0d cells of %0d-cell frames, %0d sent, %0d to %0d allowed in",
+        runs[i].port, runs[i].side, runs[i].tclass, value, cells_of(runs[i].length), runs[i].count,
+        run_min(runs[i]), run_max(runs[i]));
+  end
+  foreach (runs[i]) begin
+    int k;
+    int n;
+    int ctx;
+    n   = cells_of(runs[i].length);
+    ctx = 2 * runs[i].port + runs[i].side;
+    reg_read(REG_CTX_USED + 4 * ctx, value);
+    k = int'(value) / n;
+    check(int'(value) % n == 0 && k <= runs[i].count, $sformatf(
+          "CTX_USED[%0d] reads %0d, not a whole number of %0d-cell frames", ctx, value, n));
+    check(k >= run_min(runs[i]) && k <= run_max(runs[i]), $sformatf(
+          "port %0d side %0d: %0d of %0d frames admitted (%0d cells) against a limit of %0d, allowed %0d to %0d",
+          runs[i].port,
+          runs[i].side,
+          k,
+          runs[i].count,
+          value,
+          runs[i].limit,
+          run_min(
+              runs[i]
+          ),
+          run_max(
+              runs[i]
+          )
+          ));
+    ctx_expected[ctx] += k * n;
+    class_expected[runs[i].port][runs[i].tclass] += k * n;
+    refused_expected[runs[i].port] += runs[i].count - k;
+    for (int j = k; j < runs[i].count; j++) expect_refused(runs[i].frames[j]);
+  end
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    if (p == 7) continue;
+    reg_expect(port_addr(p, PREG_RX_DROP + 4 * DROP_IDX_ADMISSION), refused_expected[p], $sformatf(
+               "RX_DROP_ADMISSION of port %0d", p));
+    for (int s = 0; s < NUM_SIDES; s++)
+    reg_expect(REG_CTX_USED + 4 * (2 * p + s), ctx_expected[2*p+s], $sformatf(
+               "CTX_USED[%0d] while held", 2 * p + s));
+    for (int c = 0; c < NUM_CLASSES; c++)
+    reg_expect(port_addr(p, PREG_CLASS_USED + 4 * c), class_expected[p][c], $sformatf(
+               "CLASS_USED[%0d] of port %0d while held", c, p));
+  end
+  reg_read(REG_CTX_USED + 4 * 14, value);
+  $display("FIGURE plug_ctx_used %0d cells", value);
+  reg_read(REG_FREE_CELLS, value);
+  $display("FIGURE adm_held_free_cells %0d cells", value);
+
+  // Release: admitted frames leave, every count returns to zero
+  release_egress(Egress);
+  finish_traffic();
+  reg_expect(REG_FREE_CELLS, NUM_CELLS - 3 * NUM_STREAMS, "FREE_CELLS at idle");
+endtask
+
 task run_test(string name);
   case (name)
     "regs": test_regs();
@@ -923,6 +1446,9 @@ task run_test(string name);
     "tput_imix": test_throughput("imix");
     "reset_traffic": test_reset_traffic();
     "dr1_pool": test_dr1_pool();
+    "reset_tail": test_reset_tail();
+    "queue_thresholds": test_queue_thresholds();
+    "adm_thresholds": test_adm_thresholds();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

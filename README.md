@@ -25,7 +25,34 @@ express and preemptable MAC service interfaces in both directions, as the
 
 ## Features
 
-To be filled in as units land.
+What the RTL does today, each tested at the top level:
+
+- Receive adapters with independent express and preemptable contexts per port,
+  so a suspended preemptable frame waits while express frames pass. Start of
+  frame timestamps, 64-octet cells with two-ahead pointers, an FCS check on
+  every frame, and discard of errored, runt and oversize frames.
+- Buffer manager with 16,384 cells in eight single-port banks, per-bank
+  arbitration of 18 writers, 18 readers and a three-lane discard engine, read
+  counts with same-address forwarding for multicast, and admission against
+  per-context reserves, per-port and per-class thresholds.
+- Forwarding pipeline at one header per cycle and a fixed 8 cycles: VLAN table
+  of 4,096 entries with ingress rules, a 4-way hashed FDB of 8,192 static
+  entries (two copies for DA and SA), 512 multicast groups, flooding, link-local
+  traps and directed host frames.
+- Commit stage and queue manager with 9 x 8 class queues over a shared
+  descriptor pool, multicast by reference and tail drop.
+- Transmission selection per port and side with strict priority, per-class
+  express or preemptable status changed at frame boundaries, and hold of the
+  preemptable side. The transmit adapter stages express heads, pushes, pops and
+  rewrites C-tags, pads popped frames to 64 octets and recomputes the FCS.
+- Management port at 64 bits with its sidebands, AXI4-Lite registers and table
+  commands, counters in flops, and the time counter with set and atomic step.
+
+Not built yet: the gate engine (port and stream gate lists, hold and release
+from the schedule), length-aware gating, the credit-based shaper, cut-through,
+stream identification, filtering and metering, learning and aging, the
+statistics RAMs, egress timestamps and their FIFOs. Their rules are fixed in
+`doc/interface.rst`.
 
 ## Running the checks
 
@@ -42,8 +69,47 @@ top-level test with assertions on and random initial state.
 
 ## Measured results
 
-To be filled in from `make test`.
+Measured by `make test` (Verilator, assertions on, random initial state).
+
+| Figure | Target | Measured | Test |
+|---|---|---|---|
+| Egress rate, 64-octet frames, 140 Gb/s permuted unicast | 100 %, no drops | 100.000 % on every port, no drops | `tput_64` |
+| Egress rate, 65-octet frames | 100 %, no drops | 100.000 % on every port, no drops | `tput_65` |
+| Egress rate, IMIX | 100 %, no drops | 99.999 % to 100.000 %, at most 7 idle octets in the window, no drops | `tput_imix` |
+| Express delay, eligible to first beat | 8 cycles | 3 cycles worst over 240 frames | `express_delay` |
+| Express blocking on the modeled wire | | 35 cycles worst | `preempt_suspend` |
+| Initialization after reset | 16,384 cycles | 4,096 cycles | `regs` |
+| First register access after reset | first cycle | handshake in the first cycle | `regs`, `reset_traffic` |
+| Cut-through latency | 64 cycles | not built | |
+| Gate accuracy | first cycle at or after the time | not built | |
+
+The throughput window is 200,000 cycles after warm-up. Timing at 320 MHz on
+ASAP7 has not been closed; see `doc/timing.rst`.
+
+## Layout
+
+`rtl/` holds one module per file with a `.f` list per unit and
+`rtl/bj_tsn_switch.f` for the whole core. `dv/unit/` has the unit testbenches,
+`dv/tb/` the top-level testbench and reference model, `dv/tests/` the tests and
+the scapy-made frame files, and `dv/mutants/` the planted-fault table. The C
+register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
+`interface.rst` (the specification) and `design.rst`.
 
 ## Known issues
 
-To be filled in.
+- The gate engine, length-aware gating, the shaper, cut-through, per-stream
+  filtering and policing, learning and aging, the statistics RAMs and egress
+  timestamps are not built.
+- Timing at 320 MHz on ASAP7 is not yet shown for any unit. An unplaced run of
+  the receive adapter gave -687 ps, and the enqueue check and head refill of
+  the queue manager and the transmit FCS stage are long paths.
+- The IMIX throughput test allows the egress idle octets that store-and-forward
+  of mixed sizes gives within the window (7 at most measured), so it reads
+  99.999 % on some ports rather than exactly 100 %.
+- Multicast is limited to one queued copy per cycle for the whole switch.
+  Longer bursts are dropped at receive as `RX_DROP_COMMIT_FULL`.
+- Under overload the buffer manager tends to admit frames and then truncate
+  them, rather than refuse them whole, because its fill guarantee for reserves
+  uses a stricter pool than admission.
+- The formal proofs, coverage and layout targets are not written yet.
+- CI takes about 30 minutes with the planted faults, over the 10-minute aim.
