@@ -9,7 +9,9 @@ OPERATORS = [
 ]
 
 unit, test, table = sys.argv[1:4]
-rows = open(table).read().count("\nM")
+import re
+# New rows continue after the highest id, so ids stay unique when a row leaves
+rows = max([int(m) for m in re.findall(r"^M(\d+)\t", open(table).read(), re.M)] or [0])
 with open(table, "a") as out:
     for drawn in sys.stdin.read().splitlines():
         kind, path, line, text = drawn.split(":", 3)
