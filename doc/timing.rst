@@ -116,11 +116,11 @@ counted as one cell.
      - 0
      - 79
    * - ``bj_tx_port``
-     - 95,939
-     - −818
-     - −261,616
-     - −1,190
-     - −394,430
+     - not recorded
+     - 1,053
+     - 0
+     - 961
+     - 0
      - 67
    * - ``bj_mgmt``
      - 55,555
@@ -158,13 +158,12 @@ paths below the unit top.
      - Cells
      - Path
    * - ``bj_tx_port``
-     - −1,190
-     - 101
-     - ``u_adapter/g_side[*].u_editor``: ``s1_first_q`` selects ``crc_in``,
-       ``u_crc`` folds 16 octets one after the other under ``s1_beat_q.keep``,
-       and ``fcs`` is shifted into ``fcs_beat`` and registered in
-       ``tx_beat_o``. The same cone ends in ``spill_q`` (−1,149) and
-       ``crc_q`` (−1,026). The CRC and the FCS insertion need two stages.
+     - 961
+     -
+     - ``cfg_i`` and ``init_done_i`` into the editor's shaping registers
+       (``s1_beat_q``, ``rem_q``, ``real_q``). The first run failed by
+       1,190 ps in the editor's CRC and FCS insertion; the CRC now has its own
+       stage with a flat XOR tree in the loop.
    * - ``bj_queue_manager``
      - 226
      - 53

@@ -165,7 +165,7 @@ and a next row register. It cuts the current row into beats by its ``count``
 field. When a row arrives while both registers are empty, its first beat is
 offered in the same cycle, which saves a cycle at the start of every frame.
 
-The editor has two stages, each with a register. The shaping stage turns one
+The editor has three stages, each with a register. The shaping stage turns one
 raw beat into one beat of the edited body:
 
 .. list-table::
@@ -192,18 +192,28 @@ raw beat into one beat of the edited body:
 ``L`` is ``desc.len``. For a push we keep the top four octets of the previous
 beat. For a pop the fetcher passes the first four octets of the following
 beat, and it holds back the last beat of a cell until the next row is there.
-A body beat never needs more than one raw beat, so both stages move one beat
+A body beat never needs more than one raw beat, so every stage moves one beat
 per cycle. Octets past the body are cleared, and a pop pads with zeros from
 ``L - 8`` to 60. Raw beats past the body, which hold only the old FCS, are
 used up without a body beat. For example, a 64-octet tagged frame popped
 gives a 60-octet body (four beats, the last with 12 octets) and leaves as 64
 octets.
 
-The FCS stage runs ``bj_crc32`` over every body beat and, in the last one,
-puts the inverted CRC after the body. When the body ends past octet 12 of the
-beat the FCS spills into one more beat. The first beat of a preemptable frame
-is held in this stage while ``hold_i`` is high, so that ``tvalid`` never rises
-while ``hold_req_o`` is high.
+The CRC stage keeps the running CRC of the body and registers the FCS of the
+last beat. The CRC register is updated by one flat XOR tree over the state and
+the 128 data bits, the same as in the receive adapter, so the loop is short. A
+last beat with fewer than 16 octets stays out of that loop. We XOR the CRC
+state into its first four octets, move the octets to the top of the beat and
+run a second tree from a zero state, since leading zero octets leave a zero
+state alone. When the beat has fewer than four octets the state octets that
+were not used are shifted down and XORed into the result. For example, a
+12-octet last beat goes into the tree as 4 zero octets and then the 12 octets,
+the first 4 of them XORed with the state.
+
+The FCS stage puts the registered FCS after the body in the last beat. When
+the body ends past octet 12 of the beat the FCS spills into one more beat.
+The first beat of a preemptable frame is held in this stage while ``hold_i``
+is high, so that ``tvalid`` never rises while ``hold_req_o`` is high.
 
 ``tuser`` is set on the last beat when the head row has ``err`` set. The FCS
 is not inverted yet.
@@ -224,19 +234,21 @@ pulses in that cycle. For an express frame that becomes eligible in cycle 0:
    * - 1
      - Row 0 on the RAM output; beat 0 shaped into the shaping register
    * - 2
-     - CRC of beat 0; beat 0 into the output register
+     - CRC of beat 0; beat 0 into the CRC register
    * - 3
+     - Beat 0 into the output register
+   * - 4
      - ``tvalid`` with the first beat, ``tx_frame_o``
 
-The delay is 3 cycles whatever the preemptable side is doing, because the
+The delay is 4 cycles whatever the preemptable side is doing, because the
 express side has its own read stream, fetcher and editor and wins the staging
 RAM read port. A frame selected early is offered 1 or 2 cycles after it
 becomes eligible.
 
-Back-to-back frames of a side are 2 idle cycles apart. The next frame is
+Back-to-back frames of a side are 3 idle cycles apart. The next frame is
 selected in the cycle the last beat of the current one reaches the output
 register, when the fetcher, the reader and the shaping stage are already
-idle, and its first beat follows 3 cycles later. The editor notes when the
+idle, and its first beat follows 4 cycles later. The editor notes when the
 last beat of the frame before is still waiting in the output register at the
 start (``prev``), so that beat does not end the new frame. With the next frame
 already staged this gap is all that separates them. The 25 Gb/s wire time of a frame of
@@ -250,16 +262,16 @@ inter-frame gap:
      - Cycles per frame
      - Wire time
    * - 64 octets
-     - 6 (4 beats and the gap)
+     - 7 (4 beats and the gap)
      - 8.60
    * - 65 octets
-     - 7.3 (7 and bank waits on the staging reads)
+     - 8
      - 8.70
    * - 128 octets
-     - 10
+     - 11
      - 15.16
    * - IMIX (64, 594, 1518 in 7:4:1)
-     - 24.9
+     - 25.9
      - 39.10
 
 These figures hold with queue heads refilled 3 cycles after a pop and bank

@@ -13,7 +13,7 @@ run_one() {
   id=$1; file=$2; line=$3; old=$4; new=$5; test=$6
   dir=$WORK/$id
   rm -rf "$dir"; mkdir -p "$dir"
-  cp -r rtl dv sw Makefile "$dir"/
+  cp -r rtl dv sw syn Makefile "$dir"/
   python3 - "$dir/$file" "$line" "$old" "$new" <<'PY' || { echo "$id nobuild line-gone"; return; }
 import sys
 path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]

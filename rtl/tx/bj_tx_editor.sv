@@ -1,9 +1,10 @@
 // Tag edits and FCS of one transmit side. The shaping stage turns each raw
 // beat into a beat of the edited body. A push moves the data four octets back
 // using the previous beat, a pop moves it four octets forward using the first
-// octets of the next beat, and a popped frame is padded to 60 octets. The FCS
-// stage computes the new CRC and appends it, which can take one beat more than
-// the body. Unedited frames pass through with their own FCS.
+// octets of the next beat, and a popped frame is padded to 60 octets. The CRC
+// stage runs one flat XOR tree per beat, and the FCS stage behind it appends
+// the new FCS, which can take one beat more than the body. Unedited frames
+// pass through with their own FCS.
 
 `include "bj_assert.svh"
 
@@ -44,6 +45,40 @@ module bj_tx_editor
   localparam int OctetW = $clog2(KEEP_W + 1);
   localparam int WordW = DATA_W / 4;
   localparam logic [LEN_W-1:0] PopPadBelow = LEN_W'(PAD_OCTETS + 8);
+  localparam int BeatCrcW = 32 + DATA_W;
+  localparam logic [31:0] CrcPoly = 32'hEDB8_8320;
+
+  // CRC matrices
+  function automatic logic [31:0] crc_serial(input logic [BeatCrcW-1:0] in, input int octets);
+    logic [31:0] crc;
+    crc = in[31:0];
+    for (int i = 0; i < octets; i++) begin
+      crc ^= {24'd0, in[32+8*i+:8]};
+      for (int b = 0; b < 8; b++) begin
+        crc = crc[0] ? (crc >> 1) ^ CrcPoly : crc >> 1;
+      end
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [31:0][BeatCrcW-1:0] crc_matrix(input int octets);
+    logic [31:0][BeatCrcW-1:0] rows;
+    logic [31:0] column;
+    rows = '0;
+    for (int k = 0; k < 32 + 8 * octets; k++) begin
+      column = crc_serial(BeatCrcW'(1) << k, octets);
+      for (int j = 0; j < 32; j++) rows[j][k] = column[j];
+    end
+    return rows;
+  endfunction
+
+  localparam logic [31:0][BeatCrcW-1:0] BeatMatrix = crc_matrix(KEEP_W);
+
+  function automatic logic [31:0] crc_beat(input logic [31:0] crc, input logic [DATA_W-1:0] data);
+    logic [31:0] result;
+    for (int j = 0; j < 32; j++) result[j] = ^({data, crc} & BeatMatrix[j]);
+    return result;
+  endfunction
 
   // Frame settings
   bj_edit_e edit_q;
@@ -64,10 +99,18 @@ module bj_tx_editor
   logic s1_first_q;
   logic [OctetW-1:0] s1_count_q;
 
+  // CRC stage output
+  logic [31:0] crc_q;
+  logic c_valid_q;
+  bj_beat_t c_beat_q;
+  logic c_edited_q;
+  logic c_first_q;
+  logic [OctetW-1:0] c_count_q;
+  logic [31:0] c_fcs_q;
+
   // FCS stage output
   logic out_valid_q;
   bj_beat_t out_beat_q;
-  logic [31:0] crc_q;
   logic spill_valid_q;
   bj_beat_t spill_q;
   logic frame_q;
@@ -87,11 +130,19 @@ module bj_tx_editor
   logic [LEN_W-1:0] real_next;
   logic [15:0] tci;
 
+  logic c_load;
+  logic c_free;
+  logic [31:0] crc_in;
+  logic [31:0] crc_next;
+  logic [DATA_W-1:0] short_data;
+  logic [DATA_W-1:0] short_aligned;
+  logic [31:0] short_carry;
+  logic [31:0] short_crc;
+  logic beat_full;
+
   logic out_free;
   logic s2_take;
   logic spill_send;
-  logic [31:0] crc_in;
-  logic [31:0] crc_next;
   logic [31:0] fcs;
   logic [DATA_W-1:0] fcs_shifted;
   bj_beat_t fcs_beat;
@@ -100,7 +151,7 @@ module bj_tx_editor
 
   assign edited = edit_q != EDIT_KEEP;
   assign tci = {pcp_q, 1'b0, vid_q};
-  assign s1_free = !s1_valid_q || s2_take;
+  assign s1_free = !s1_valid_q || c_load;
   assign beat_ready_o = s1_free;
   assign raw_fire = beat_valid_i && beat_ready_o;
   assign need_peek_o = edit_q == EDIT_POP;
@@ -183,7 +234,7 @@ module bj_tx_editor
         s1_edited_q     <= edited;
         s1_first_q      <= first_pending_q;
         s1_count_q      <= emit_count;
-      end else if (s2_take) begin
+      end else if (c_load) begin
         s1_valid_q <= 1'b0;
       end
     end
@@ -194,44 +245,81 @@ module bj_tx_editor
     if (emit) s1_beat_q <= emit_beat;
   end
 
-  // FCS stage
+  // Stage handshakes
   assign out_free = !out_valid_q || tx_ready_i;
   assign spill_send = spill_valid_q && out_free;
-  assign s2_take = s1_valid_q && out_free && !spill_valid_q && !(s1_first_q && block_first_i);
+  assign s2_take = c_valid_q && out_free && !spill_valid_q && !(c_first_q && block_first_i);
+  assign c_free = !c_valid_q || s2_take;
+  assign c_load = s1_valid_q && c_free;
+
+  // CRC stage
   assign crc_in = s1_first_q ? CRC_SEED : crc_q;
+  assign crc_next = crc_beat(crc_in, s1_beat_q.data);
+  assign beat_full = &s1_beat_q.keep;
 
-  bj_crc32 #(
-      .OCTETS(KEEP_W)
-  ) u_crc (
-      .crc_i (crc_in),
-      .data_i(s1_beat_q.data),
-      .keep_i(s1_beat_q.keep),
-      .crc_o (crc_next)
-  );
+  // A short beat is always the last of its frame and stays out of the loop.
+  // We fold the state into its first four octets, move the octets to the top
+  // of the beat and run the same flat tree from a zero state, because leading
+  // zero octets leave a zero state unchanged. Below four octets the unused
+  // state bits are carried past the tree.
+  always_comb begin
+    short_data = '0;
+    for (int i = 0; i < KEEP_W; i++) begin
+      if (s1_beat_q.keep[i]) short_data[i*8+:8] = s1_beat_q.data[i*8+:8];
+      if (i < 4 && s1_beat_q.keep[i]) short_data[i*8+:8] ^= crc_in[i*8+:8];
+    end
+    short_aligned = short_data << {OctetW'(KEEP_W) - s1_count_q, 3'b000};
+    short_carry   = s1_count_q < OctetW'(4) ? crc_in >> {s1_count_q, 3'b000} : '0;
+  end
 
-  assign fcs = ~crc_next;
-  assign fcs_shifted = DATA_W'({96'd0, fcs} << {s1_count_q, 3'b000});
-  assign fcs_spills = s1_count_q > OctetW'(KEEP_W - 4);
+  assign short_crc = crc_beat('0, short_aligned) ^ short_carry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_q     <= '0;
+      c_valid_q <= 1'b0;
+    end else begin
+      if (c_load) crc_q <= crc_next;
+
+      if (c_load) c_valid_q <= 1'b1;
+      else if (s2_take) c_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_load) begin
+      c_beat_q   <= s1_beat_q;
+      c_edited_q <= s1_edited_q;
+      c_first_q  <= s1_first_q;
+      c_count_q  <= s1_count_q;
+      c_fcs_q    <= ~(beat_full ? crc_next : short_crc);
+    end
+  end
+
+  // FCS stage
+  assign fcs = c_fcs_q;
+  assign fcs_shifted = DATA_W'({96'd0, fcs} << {c_count_q, 3'b000});
+  assign fcs_spills = c_count_q > OctetW'(KEEP_W - 4);
 
   always_comb begin
-    fcs_beat  = s1_beat_q;
+    fcs_beat  = c_beat_q;
     fcs_spill = '0;
-    if (s1_edited_q) begin
+    if (c_edited_q) begin
       fcs_beat.last = 1'b0;
       fcs_beat.err  = 1'b0;
-      if (s1_beat_q.last) begin
-        fcs_beat.data = s1_beat_q.data | fcs_shifted;
+      if (c_beat_q.last) begin
+        fcs_beat.data = c_beat_q.data | fcs_shifted;
         fcs_beat.last = !fcs_spills;
-        fcs_beat.err  = !fcs_spills && s1_beat_q.err;
+        fcs_beat.err  = !fcs_spills && c_beat_q.err;
         for (int i = 0; i < KEEP_W; i++) begin
-          fcs_beat.keep[i] = OctetW'(i) < s1_count_q + OctetW'(4) || fcs_spills;
+          fcs_beat.keep[i] = OctetW'(i) < c_count_q + OctetW'(4) || fcs_spills;
         end
-        fcs_spill.data = DATA_W'(fcs >> {OctetW'(KEEP_W) - s1_count_q, 3'b000});
+        fcs_spill.data = DATA_W'(fcs >> {OctetW'(KEEP_W) - c_count_q, 3'b000});
         for (int i = 0; i < KEEP_W; i++) begin
-          fcs_spill.keep[i] = OctetW'(i) + OctetW'(KEEP_W - 4) < s1_count_q;
+          fcs_spill.keep[i] = OctetW'(i) + OctetW'(KEEP_W - 4) < c_count_q;
         end
         fcs_spill.last = 1'b1;
-        fcs_spill.err  = s1_beat_q.err;
+        fcs_spill.err  = c_beat_q.err;
       end
     end
   end
@@ -240,12 +328,11 @@ module bj_tx_editor
     if (!rst_ni) begin
       out_valid_q   <= 1'b0;
       out_beat_q    <= '0;
-      crc_q         <= '0;
       spill_valid_q <= 1'b0;
       spill_q       <= '0;
       frame_q       <= 1'b0;
     end else begin
-      frame_q <= s2_take && s1_first_q;
+      frame_q <= s2_take && c_first_q;
       if (spill_send) begin
         out_valid_q   <= 1'b1;
         out_beat_q    <= spill_q;
@@ -253,8 +340,7 @@ module bj_tx_editor
       end else if (s2_take) begin
         out_valid_q <= 1'b1;
         out_beat_q  <= fcs_beat;
-        crc_q       <= crc_next;
-        if (s1_edited_q && s1_beat_q.last && fcs_spills) begin
+        if (c_edited_q && c_beat_q.last && fcs_spills) begin
           spill_valid_q <= 1'b1;
           spill_q       <= fcs_spill;
         end
@@ -273,10 +359,10 @@ module bj_tx_editor
   assign out_last = out_valid_q && tx_ready_i && out_beat_q.last;
   assign own_last = out_last && !prev_frame_q;
   assign done_o = (own_last && (raw_end_q || raw_last)) || (raw_last && out_end_q);
-  assign tail_o = raw_end_q && !s1_valid_q && !spill_valid_q && out_valid_q && out_beat_q.last
-      && !prev_frame_q;
+  assign tail_o = raw_end_q && !s1_valid_q && !c_valid_q && !spill_valid_q && out_valid_q
+      && out_beat_q.last && !prev_frame_q;
   assign prev_o = prev_frame_q;
-  assign first_o = s2_take && s1_first_q;
+  assign first_o = s2_take && c_first_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,8 +383,10 @@ module bj_tx_editor
   `BJ_ASSERT(EditTxStable, tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(tx_beat_o))
   `BJ_ASSERT(EditKeepContiguous, tx_valid_o |-> ((tx_beat_o.keep + 1'b1) & tx_beat_o.keep) == '0)
   `BJ_ASSERT(EditKeepFullBeforeLast, tx_valid_o && !tx_beat_o.last |-> &tx_beat_o.keep)
-  `BJ_ASSERT(EditStartIdle,
-             start_i |-> !s1_valid_q && !spill_valid_q && (!out_valid_q || out_beat_q.last))
+  `BJ_ASSERT(
+      EditStartIdle,
+      start_i |-> !s1_valid_q && !c_valid_q && !spill_valid_q && (!out_valid_q || out_beat_q.last))
+  `BJ_ASSERT(EditShortBeatIsLast, c_valid_q && !(&c_beat_q.keep) |-> c_beat_q.last)
   `BJ_ASSERT(EditPrevIsLast, prev_frame_q |-> out_valid_q && out_beat_q.last)
   `BJ_ASSERT(EditBodyEndsWithFrame,
              raw_fire && beat_i.last && edited |-> emit ? rem_next == '0 : rem_q == '0)
