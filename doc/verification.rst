@@ -130,7 +130,7 @@ Tests
      - Cycles from ``exp_eligible_o`` to the express first beat with
        preemptable frames in progress, all eight ports together, at most 8
      - Express delay, DR5
-     - Passes. Worst delay 3 cycles over 240 frames
+     - Passes. Worst delay 4 cycles over 240 frames
    * - ``tput_64``, ``tput_65``, ``tput_imix``
      - Every egress at 100% of line rate over 200,000 cycles with
        store-and-forward unicast permuted between ports of equal speed, no

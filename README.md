@@ -76,15 +76,28 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Egress rate, 64-octet frames, 140 Gb/s permuted unicast | 100 %, no drops | 100.000 % on every port, no drops | `tput_64` |
 | Egress rate, 65-octet frames | 100 %, no drops | 100.000 % on every port, no drops | `tput_65` |
 | Egress rate, IMIX | 100 %, no drops | 99.999 % to 100.000 %, at most 7 idle octets in the window, no drops | `tput_imix` |
-| Express delay, eligible to first beat | 8 cycles | 3 cycles worst over 240 frames | `express_delay` |
+| Express delay, eligible to first beat | 8 cycles | 4 cycles worst over 240 frames | `express_delay` |
 | Express blocking on the modeled wire | | 35 cycles worst | `preempt_suspend` |
 | Initialization after reset | 16,384 cycles | 4,096 cycles | `regs` |
 | First register access after reset | first cycle | handshake in the first cycle | `regs`, `reset_traffic` |
 | Cut-through latency | 64 cycles | not built | |
 | Gate accuracy | first cycle at or after the time | not built | |
 
-The throughput window is 200,000 cycles after warm-up. Timing at 320 MHz on
-ASAP7 has not been closed; see `doc/timing.rst`.
+The throughput window is 200,000 cycles after warm-up.
+
+| Unit | Worst slack at 320 MHz after synthesis and buffering, slow corner | Measured by |
+|---|---|---|
+| Receive adapter | +835 ps | `make synth-unit UNIT=bj_rx_adapter` |
+| Forwarding pipeline | +1,884 ps | `make synth-unit UNIT=bj_fwd_pipeline` |
+| Commit | +1,531 ps | `make synth-unit UNIT=bj_commit` |
+| Queue manager | +226 ps | `make synth-unit UNIT=bj_queue_manager` |
+| Transmit port | +961 ps | `make synth-unit UNIT=bj_tx_port` |
+| Management | +1,104 ps | `make synth-unit UNIT=bj_mgmt` |
+| Time counter | +1,292 ps | `make synth-unit UNIT=bj_time_gate` |
+| Buffer manager | +545 ps before buffering, buffered run not finished | `make synth-unit UNIT=bj_buffer_manager` |
+
+These are ASAP7 figures with an ideal clock and no wires; `doc/timing.rst` has
+the paths.
 
 ## Layout
 
@@ -100,9 +113,18 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - The gate engine, length-aware gating, the shaper, cut-through, per-stream
   filtering and policing, learning and aging, the statistics RAMs and egress
   timestamps are not built.
-- Timing at 320 MHz on ASAP7 is not yet shown for any unit. An unplaced run of
-  the receive adapter gave -687 ps, and the enqueue check and head refill of
-  the queue manager and the transmit FCS stage are long paths.
+- Timing is shown after synthesis only, at the slow corner with an ideal
+  clock (`make synth-unit`, `doc/timing.rst`): seven units meet 320 MHz after
+  pre-placement buffering, the queue manager with 226 ps to spare. The buffer
+  manager's buffered run and the full-top `make synth` did not finish, and
+  nothing has been placed and routed at full size.
+- The buffer manager's read and write ready signals are combinational from
+  the requests, a path that crosses into the receive and transmit units at
+  the top level and is not timed there yet.
+- The receive adapter's `tready` waits for a pre-allocated cell and for a
+  place in the header FIFO have no stated bound (the bank wait has one).
+- The receive and transmit adapters each carry their own flat CRC-32 trees,
+  and the common `bj_crc32` block is no longer used by either.
 - The IMIX throughput test allows the egress idle octets that store-and-forward
   of mixed sizes gives within the window (7 at most measured), so it reads
   99.999 % on some ports rather than exactly 100 %.
@@ -111,5 +133,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - Under overload the buffer manager tends to admit frames and then truncate
   them, rather than refuse them whole, because its fill guarantee for reserves
   uses a stricter pool than admission.
+- At 65-octet frames a transmit side needs 8 cycles a frame against a wire time
+  of 8.7 at 25 Gb/s, so one more cycle in that path would break line rate.
 - The formal proofs, coverage and layout targets are not written yet.
-- CI takes about 30 minutes with the planted faults, over the 10-minute aim.
+- CI takes about 25 minutes with the planted faults, over the 10-minute aim.
