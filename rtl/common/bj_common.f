@@ -7,4 +7,4 @@ rtl/common/bj_ram_tp_macro.sv
 rtl/common/bj_fifo.sv
 rtl/common/bj_rr_arb.sv
 rtl/common/bj_reset_sync.sv
-rtl/common/bj_crc32.sv
+rtl/common/bj_crc_pkg.sv

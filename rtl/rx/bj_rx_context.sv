@@ -9,6 +9,7 @@
 
 module bj_rx_context
   import bj_pkg::*;
+  import bj_crc_pkg::*;
 #(
     parameter int PORT = 0,
     parameter int SIDE = 0
@@ -50,11 +51,9 @@ module bj_rx_context
   localparam int HdrFifoDepth = 4;
   localparam int HdrFifoCntW = $clog2(HdrFifoDepth + 1);
   localparam int OpenW = 2;
-  localparam int BeatCrcW = 32 + DATA_W;
   localparam int OctetCrcW = 32 + 8;
   localparam int HalfOctets = KEEP_W / 2;
   localparam int HalfBits = DATA_W / 2;
-  localparam logic [31:0] CrcPoly = 32'hEDB8_8320;
   localparam bj_stream_t Stream = stream_of(PORT, SIDE);
   localparam logic [FRAME_CELLS_W-1:0] FinalCell = FRAME_CELLS_W'(MAX_FRAME_CELLS - 1);
   localparam logic [BeatW-1:0] CloseBeat = BeatW'(BEATS_PER_CELL - 1);
@@ -68,39 +67,8 @@ module bj_rx_context
     BUF_WRITE
   } buf_state_e;
 
-  // CRC matrices
-  function automatic logic [31:0] crc_serial(input logic [BeatCrcW-1:0] in, input int octets);
-    logic [31:0] crc;
-    crc = in[31:0];
-    for (int i = 0; i < octets; i++) begin
-      crc ^= {24'd0, in[32+8*i+:8]};
-      for (int b = 0; b < 8; b++) begin
-        crc = crc[0] ? (crc >> 1) ^ CrcPoly : crc >> 1;
-      end
-    end
-    return crc;
-  endfunction
-
-  function automatic logic [31:0][BeatCrcW-1:0] crc_matrix(input int octets);
-    logic [31:0][BeatCrcW-1:0] rows;
-    logic [31:0] column;
-    rows = '0;
-    for (int k = 0; k < 32 + 8 * octets; k++) begin
-      column = crc_serial(BeatCrcW'(1) << k, octets);
-      for (int j = 0; j < 32; j++) rows[j][k] = column[j];
-    end
-    return rows;
-  endfunction
-
-  localparam logic [31:0][BeatCrcW-1:0] BeatMatrix = crc_matrix(KEEP_W);
-  localparam logic [31:0][BeatCrcW-1:0] OctetMatrix = crc_matrix(1);
-
-  // A whole beat is one XOR tree per CRC bit, which keeps the loop short
-  function automatic logic [31:0] crc_beat(input logic [31:0] crc, input logic [DATA_W-1:0] data);
-    logic [31:0] result;
-    for (int j = 0; j < 32; j++) result[j] = ^({data, crc} & BeatMatrix[j]);
-    return result;
-  endfunction
+  // One-octet CRC matrix for the partial last beat
+  localparam logic [31:0][CRC_BEAT_W-1:0] OctetMatrix = crc_matrix(1);
 
   function automatic logic [31:0] crc_octets(
       input logic [31:0] crc, input logic [HalfBits-1:0] data, input logic [HalfOctets-1:0] keep);

@@ -10,6 +10,7 @@
 
 module bj_tx_editor
   import bj_pkg::*;
+  import bj_crc_pkg::*;
 (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -45,40 +46,6 @@ module bj_tx_editor
   localparam int OctetW = $clog2(KEEP_W + 1);
   localparam int WordW = DATA_W / 4;
   localparam logic [LEN_W-1:0] PopPadBelow = LEN_W'(PAD_OCTETS + 8);
-  localparam int BeatCrcW = 32 + DATA_W;
-  localparam logic [31:0] CrcPoly = 32'hEDB8_8320;
-
-  // CRC matrices
-  function automatic logic [31:0] crc_serial(input logic [BeatCrcW-1:0] in, input int octets);
-    logic [31:0] crc;
-    crc = in[31:0];
-    for (int i = 0; i < octets; i++) begin
-      crc ^= {24'd0, in[32+8*i+:8]};
-      for (int b = 0; b < 8; b++) begin
-        crc = crc[0] ? (crc >> 1) ^ CrcPoly : crc >> 1;
-      end
-    end
-    return crc;
-  endfunction
-
-  function automatic logic [31:0][BeatCrcW-1:0] crc_matrix(input int octets);
-    logic [31:0][BeatCrcW-1:0] rows;
-    logic [31:0] column;
-    rows = '0;
-    for (int k = 0; k < 32 + 8 * octets; k++) begin
-      column = crc_serial(BeatCrcW'(1) << k, octets);
-      for (int j = 0; j < 32; j++) rows[j][k] = column[j];
-    end
-    return rows;
-  endfunction
-
-  localparam logic [31:0][BeatCrcW-1:0] BeatMatrix = crc_matrix(KEEP_W);
-
-  function automatic logic [31:0] crc_beat(input logic [31:0] crc, input logic [DATA_W-1:0] data);
-    logic [31:0] result;
-    for (int j = 0; j < 32; j++) result[j] = ^({data, crc} & BeatMatrix[j]);
-    return result;
-  endfunction
 
   // Frame settings
   bj_edit_e edit_q;

@@ -123,8 +123,6 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   the top level and is not timed there yet.
 - The receive adapter's `tready` waits for a pre-allocated cell and for a
   place in the header FIFO have no stated bound (the bank wait has one).
-- The receive and transmit adapters each carry their own flat CRC-32 trees,
-  and the common `bj_crc32` block is no longer used by either.
 - The IMIX throughput test allows the egress idle octets that store-and-forward
   of mixed sizes gives within the window (7 at most measured), so it reads
   99.999 % on some ports rather than exactly 100 %.
