@@ -12,6 +12,13 @@ SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -DBJ_ASSERT_ON --x-i
              -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --build-jobs $(JOBS)
 RUN_FLAGS := +verilator+rand+reset+2
 
+# SIM_OPT=-O0 builds the C++ of a testbench unoptimized: it compiles several
+# times faster and runs slower, which suits short runs while iterating
+SIM_OPT ?=
+ifneq ($(SIM_OPT),)
+SIM_FLAGS += -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT)"
+endif
+
 TOP_BIN := $(BUILD)/top/Vtb_top
 
 .PHONY: all lint elab cases test mutants clean

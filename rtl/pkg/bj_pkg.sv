@@ -126,6 +126,11 @@ package bj_pkg;
   localparam int SID_HANDLE_W = 8;
   localparam int POLICE_LAT = 8;
 
+  // Cut-through
+  localparam int CT_RING_BEATS = 8;
+  localparam int CT_RING_W = $clog2(CT_RING_BEATS);
+  localparam int BEAT_IDX_W = 10;
+
   // Register access
   localparam int AXIL_ADDR_W = 16;
   localparam int TBL_DATA_W = 256;
@@ -593,6 +598,40 @@ package bj_pkg;
     logic     enqueued;
     bj_drop_e drop;
   } bj_commit_stat_t;
+
+  // One beat of an express context's cut-through ring, with the cell it is
+  // written to (addr)
+  typedef struct packed {
+    bj_beat_t beat;
+    bj_cell_t addr;
+  } bj_ct_beat_t;
+
+  // Progress of the frame an express receive context is writing, every
+  // cycle. Beat n of the frame (from 0) sits in ring slot n mod
+  // CT_RING_BEATS while beats - CT_RING_BEATS <= n < beats. cells counts the
+  // frame's cells whose bank write has completed. done marks the last beat
+  // received, and err with done marks a frame that must leave stomped
+  // (tuser, FCS, runt, truncated or oversize).
+  typedef struct packed {
+    logic                            active;
+    logic [TAG_W-1:0]                tag;
+    logic [BEAT_IDX_W-1:0]           beats;
+    logic [FRAME_CELLS_W-1:0]        cells;
+    logic                            done;
+    logic                            err;
+    bj_ct_beat_t [CT_RING_BEATS-1:0] ring;
+  } bj_ct_prog_t;
+
+  // Cut-through decision to one egress port, a one-cycle pulse from commit in
+  // the cycle its copy is enqueued. The port's express side is claimed until
+  // that frame's last beat has left. max_sdu is the frame's limit; a longer
+  // frame is stomped.
+  typedef struct packed {
+    logic              valid;
+    logic [PORT_W-1:0] ingress;
+    logic [TAG_W-1:0]  tag;
+    logic [LEN_W-1:0]  max_sdu;
+  } bj_ct_claim_t;
 
   // Stream index helpers
   function automatic bj_stream_t stream_of(input int port, input int side);
