@@ -4,7 +4,8 @@ Time and gate engine
 The engine holds the time counter and runs every gate control list of the
 switch: one list for each network port (eight gates, hold and release) and
 one for each of the 64 stream gates. Each list is a ``bj_gate_list`` with its
-own two RAM banks and walkers. The lists share one sequential calculator for
+own walkers. A port list has its own two RAM banks, and the stream gate lists
+keep theirs in four RAMs shared by 16 lists each. The lists share one sequential calculator for
 the change time arithmetic, and one step controller that moves the counter and
 every schedule together. The rules seen from outside are in the "Scheduled
 traffic" section of ``doc/interface.rst``.
@@ -17,6 +18,8 @@ traffic" section of ``doc/interface.rst``.
                  v
    reg/tbl --> bj_time_gate --> bj_gate_list x 8 (port) --> port_gate_o
                               \-> bj_gate_list x 64 (stream) --> sgate_o
+                                       |
+                                   bj_gate_bank x 4 (16 lists each)
 
 Linear time
 -----------
@@ -38,12 +41,28 @@ start, with no extra register stage to compensate.
 Lists and banks
 ---------------
 
-Each list has two banks of ``ENTRIES`` rows (``bj_ram_tp``). One bank is
-operational and the other is the admin copy. A config change commits the
+Each list has two banks of ``ENTRIES`` rows. One bank is operational and the
+other is the admin copy. A config change commits the
 admin bank in place, and at the change time the operational select flips.
 We then copy the new operational bank back into the other one, so both banks
 hold the new list and the admin copy reads as written. The copy takes one row
-a cycle when the read port is free.
+a cycle when the read port is free. ``bj_gate_store`` holds the banks' read
+arbitration, the table access and the copy-back, and ``bj_gate_hold`` the
+advance walker and the hold counts described below.
+
+A port list keeps its banks in two ``bj_ram_tp`` of its own, one read a
+cycle each. A stream gate list has only 32 rows of 37 bits per bank, so 16
+lists share one ``bj_gate_bank``: a ``bj_ram_tp`` of 1,024 rows (list, bank,
+entry) with one read and one write a cycle, each granted round robin. A
+shared list offers one read at a time, and its reads for the walker and the
+swap entry are marked urgent and go ahead of copy-back and table reads of the
+other lists. A walker therefore waits at most 15 cycles for its read, and the
+walker has the next entry ready 22 cycles after a change at the latest,
+inside the 32-cycle minimum interval. A
+shared list's copy-back reads a row, then waits for the write of that row, so
+it takes about 3 cycles a row, and a table write completes when the write is
+granted. After reset each group clears its 1,024 rows before the engine
+reports ``init_done``.
 
 A port row is 306 bits: interval, gate states and operation, then eight
 32-bit close offsets and a never mask (``bj_port_row_t``). A stream gate row

@@ -9,7 +9,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bj_tsn_switch.sv" -match "*'hold_req
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bj_tsn_switch.sv" -match "*'exp_eligible'*"
 // Gate lists share one walker, pass and list unit between port gates and stream gates, and each kind leaves some of their outputs unused
 lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_gate_list.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_gate_hold.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_time_gate.sv" -match "*'tick'*"
+// Port lists keep their own RAMs and leave the group RAM port open, and a list with its own RAMs ignores that port's inputs
+lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_time_gate.sv" -match "*'ext_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_gate_store.sv" -match "*'ext_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_time_gate.sv" -match "*'hold'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_time_gate.sv" -match "*'ttc'*"
 // The calculator job and a list row carry fields that only some steps read

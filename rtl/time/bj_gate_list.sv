@@ -2,18 +2,20 @@
 
 `include "bj_assert.svh"
 
-// The list keeps its admin and operational copies in two RAM banks and flips
-// between them at each swap, then copies the new list back so that the admin
-// copy reads as it was written. A config change runs the close offset passes
-// (port lists), asks the shared calculator for the change time and hands it to
-// the walkers. Port lists have a second walker running the hold advance ahead
-// for the hold signal, and a time to close unit.
+// The list keeps its admin and operational copies in two banks (bj_gate_store)
+// and flips between them at each swap, then copies the new list back so that
+// the admin copy reads as it was written. A config change runs the close
+// offset passes (port lists), asks the shared calculator for the change time
+// and hands it to the walkers. Port lists add the hold walker (bj_gate_hold)
+// and a time to close unit. Stream gate lists keep their banks in a RAM
+// shared with other lists (SHARED).
 module bj_gate_list
   import bj_pkg::*;
   import bj_gate_pkg::*;
 #(
     parameter bit PORT = 1'b1,
     parameter int ENTRIES = PORT ? GCL_ENTRIES : SGCL_ENTRIES,
+    parameter bit SHARED = !PORT,
     localparam int IdxW = $clog2(ENTRIES),
     localparam int LenW = IdxW + 1,
     localparam int RowW = PORT ? PORT_ROW_W : SGATE_ENTRY_W,
@@ -52,16 +54,25 @@ module bj_gate_list
     output logic                                          tick_o,
     output logic                                          change_done_o,
     output logic                                          config_err_o,
-    output logic                                          init_done_o
+    output logic                                          init_done_o,
+    // RAM of the group, for a shared list
+    output logic                                          ext_rd_req_o,
+    output logic                                          ext_rd_urgent_o,
+    output logic             [           IdxW:0]          ext_rd_addr_o,
+    input  logic                                          ext_rd_gnt_i,
+    input  logic             [           RowW-1:0]        ext_rdata_i,
+    output logic                                          ext_wr_req_o,
+    output logic             [           IdxW:0]          ext_wr_addr_o,
+    output logic             [           RowW-1:0]        ext_wr_data_o,
+    input  logic                                          ext_wr_gnt_i,
+    input  logic                                          ext_init_done_i
 );
 
-  localparam int NumReaders = 6;
+  localparam int NumReaders = 4;
   localparam int RdSwap = 0;
   localparam int RdMain = 1;
   localparam int RdAdvance = 2;
   localparam int RdPass = 3;
-  localparam int RdCopy = 4;
-  localparam int RdTable = 5;
 
   // Register offsets in words
   localparam int RegCtrl = 0;
@@ -133,31 +144,13 @@ module bj_gate_list
 
   // Copy-back and initialization
   logic copy_q;
-  logic [LenW-1:0] copy_idx_q;
-  logic copy_wr_q;
-  logic [IdxW-1:0] copy_widx_q;
-  logic init_done_q;
-  logic [LenW-1:0] init_idx_q;
-
-  // Table access
-  logic tbl_rd_q;
-  logic tbl_rd_bank_q;
-  logic [IdxW-1:0] tbl_rd_idx_q;
-  logic tbl_data_q;
-  logic tbl_done_q;
-  logic tbl_err_q;
-  logic [63:0] tbl_rdata_q;
+  logic init_done;
 
   // Register response
   logic [31:0] reg_rdata_q;
   logic reg_err_q;
 
   // RAM ports
-  logic [1:0] ram_we;
-  logic [1:0][IdxW-1:0] ram_waddr;
-  logic [1:0][RowW-1:0] ram_wdata;
-  logic [1:0] ram_re;
-  logic [1:0][IdxW-1:0] ram_raddr;
   logic [1:0][RowW-1:0] ram_rdata;
   logic [NumReaders-1:0] rd_req;
   logic [NumReaders-1:0] rd_bank;
@@ -186,6 +179,7 @@ module bj_gate_list
   logic main_swap;
   logic real_swap;
   logic advance_fire_swap;
+  logic advance_running;
 
   // Passes
   logic pass_start;
@@ -230,7 +224,7 @@ module bj_gate_list
   assign ctrl_new = merge({30'd0, 1'b0, enable_q}, reg_req_i);
   assign ctrl_request = reg_wr && reg_req_i.offset == REG_OFFSET_W'(RegCtrl) && ctrl_new[1] &&
       ctrl_new[0];
-  assign ctrl_refused = ctrl_request && (locked || !init_done_q);
+  assign ctrl_refused = ctrl_request && (locked || !init_done);
   assign ctrl_bad = admin_q.len == '0 || 32'(admin_q.len) > ENTRIES || admin_q.cycle == '0;
   assign base_ns_bad = merge(admin_q.base_ns, reg_req_i) >= NS_PER_SEC;
 
@@ -481,71 +475,6 @@ module bj_gate_list
     end
   end
 
-  // Copy-back after a swap and initialization
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      copy_q      <= 1'b0;
-      copy_idx_q  <= '0;
-      copy_wr_q   <= 1'b0;
-      copy_widx_q <= '0;
-      init_done_q <= 1'b0;
-      init_idx_q  <= '0;
-    end else begin
-      copy_wr_q <= rd_gnt[RdCopy];
-      if (rd_gnt[RdCopy]) begin
-        copy_widx_q <= copy_idx_q[IdxW-1:0];
-        copy_idx_q  <= copy_idx_q + 1'b1;
-      end
-      if (copy_q && 32'(copy_idx_q) == ENTRIES && !copy_wr_q) copy_q <= 1'b0;
-      if (real_swap) begin
-        copy_q     <= 1'b1;
-        copy_idx_q <= '0;
-      end
-
-      if (!init_done_q) begin
-        init_idx_q <= init_idx_q + 1'b1;
-        if (32'(init_idx_q) == ENTRIES - 1) init_done_q <= 1'b1;
-      end
-    end
-  end
-
-  // Table access
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tbl_rd_q      <= 1'b0;
-      tbl_rd_bank_q <= 1'b0;
-      tbl_rd_idx_q  <= '0;
-      tbl_data_q    <= 1'b0;
-      tbl_done_q    <= 1'b0;
-      tbl_err_q     <= 1'b0;
-      tbl_rdata_q   <= '0;
-    end else begin
-      tbl_done_q <= 1'b0;
-      tbl_err_q  <= 1'b0;
-      tbl_data_q <= rd_gnt[RdTable];
-      if (tbl_req_i.valid) begin
-        if (tbl_req_i.write) begin
-          tbl_done_q  <= 1'b1;
-          tbl_err_q   <= locked;
-          tbl_rdata_q <= '0;
-        end else begin
-          tbl_rd_q      <= 1'b1;
-          tbl_rd_bank_q <= tbl_req_i.oper ? oper_sel_q : !oper_sel_q;
-          tbl_rd_idx_q  <= tbl_req_i.entry[IdxW-1:0];
-        end
-      end
-      if (rd_gnt[RdTable]) tbl_rd_q <= 1'b0;
-      if (tbl_data_q) begin
-        tbl_done_q  <= 1'b1;
-        tbl_rdata_q <= 64'(ram_rdata[tbl_rd_bank_q][EntryW-1:0]);
-      end
-    end
-  end
-
-  assign tbl_done_o  = tbl_done_q;
-  assign tbl_err_o   = tbl_err_q;
-  assign tbl_rdata_o = tbl_done_q ? tbl_rdata_q : '0;
-
   // Entry 0 of the pending bank, kept ready for the swap comparators
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -570,76 +499,47 @@ module bj_gate_list
     end
   end
 
-  assign rd_req[RdSwap]   = swap_rd_q;
-  assign rd_bank[RdSwap]  = pend_bank;
-  assign rd_idx[RdSwap]   = '0;
+  assign rd_req[RdSwap]  = swap_rd_q;
+  assign rd_bank[RdSwap] = pend_bank;
+  assign rd_idx[RdSwap]  = '0;
 
-  // Read arbitration, fixed priority per bank
-  assign rd_req[RdCopy]   = copy_q && 32'(copy_idx_q) < ENTRIES;
-  assign rd_bank[RdCopy]  = oper_sel_q;
-  assign rd_idx[RdCopy]   = copy_idx_q[IdxW-1:0];
-  assign rd_req[RdTable]  = tbl_rd_q;
-  assign rd_bank[RdTable] = tbl_rd_bank_q;
-  assign rd_idx[RdTable]  = tbl_rd_idx_q;
-
-  always_comb begin
-    logic [1:0] taken;
-    taken = '0;
-    rd_gnt = '0;
-    ram_re = '0;
-    ram_raddr = '0;
-    for (int r = 0; r < NumReaders; r++) begin
-      if (rd_req[r] && !taken[rd_bank[r]]) begin
-        taken[rd_bank[r]] = 1'b1;
-        rd_gnt[r] = 1'b1;
-        ram_re[rd_bank[r]] = 1'b1;
-        ram_raddr[rd_bank[r]] = rd_idx[r];
-      end
-    end
-  end
-
-  // Writes: initialization, table, passes and copy-back never overlap
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      ram_we[b] = 1'b0;
-      ram_waddr[b] = '0;
-      ram_wdata[b] = '0;
-      if (!init_done_q) begin
-        ram_we[b] = 1'b1;
-        ram_waddr[b] = init_idx_q[IdxW-1:0];
-      end else if (b == 32'(!oper_sel_q)) begin
-        if (tbl_req_i.valid && tbl_req_i.write && !locked) begin
-          ram_we[b] = 1'b1;
-          ram_waddr[b] = tbl_req_i.entry[IdxW-1:0];
-          ram_wdata[b] = RowW'(tbl_req_i.wdata[EntryW-1:0]);
-        end else if (pass_we) begin
-          ram_we[b] = 1'b1;
-          ram_waddr[b] = pass_widx;
-          ram_wdata[b] = pass_wdata;
-        end else if (copy_wr_q) begin
-          ram_we[b] = 1'b1;
-          ram_waddr[b] = copy_widx_q;
-          ram_wdata[b] = ram_rdata[oper_sel_q];
-        end
-      end
-    end
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    bj_ram_tp #(
-        .DEPTH(ENTRIES),
-        .WIDTH(RowW)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (ram_we[b]),
-        .waddr_i(ram_waddr[b]),
-        .wdata_i(ram_wdata[b]),
-        .re_i   (ram_re[b]),
-        .raddr_i(ram_raddr[b]),
-        .rdata_o(ram_rdata[b])
-    );
-  end
+  bj_gate_store #(
+      .ENTRIES    (ENTRIES),
+      .WIDTH      (RowW),
+      .ENTRY_W    (EntryW),
+      .SHARED     (SHARED),
+      .NUM_READERS(NumReaders)
+  ) u_store (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .oper_sel_i     (oper_sel_q),
+      .locked_i       (locked),
+      .rd_req_i       (rd_req),
+      .rd_bank_i      (rd_bank),
+      .rd_idx_i       (rd_idx),
+      .rd_gnt_o       (rd_gnt),
+      .rdata_o        (ram_rdata),
+      .pass_we_i      (pass_we),
+      .pass_widx_i    (pass_widx),
+      .pass_wdata_i   (pass_wdata),
+      .copy_start_i   (real_swap),
+      .copy_busy_o    (copy_q),
+      .tbl_req_i      (tbl_req_i),
+      .tbl_done_o     (tbl_done_o),
+      .tbl_err_o      (tbl_err_o),
+      .tbl_rdata_o    (tbl_rdata_o),
+      .ext_rd_req_o   (ext_rd_req_o),
+      .ext_rd_urgent_o(ext_rd_urgent_o),
+      .ext_rd_addr_o  (ext_rd_addr_o),
+      .ext_rd_gnt_i   (ext_rd_gnt_i),
+      .ext_rdata_i    (ext_rdata_i),
+      .ext_wr_req_o   (ext_wr_req_o),
+      .ext_wr_addr_o  (ext_wr_addr_o),
+      .ext_wr_data_o  (ext_wr_data_o),
+      .ext_wr_gnt_i   (ext_wr_gnt_i),
+      .ext_init_done_i(ext_init_done_i),
+      .init_done_o    (init_done)
+  );
 
   // Main walker
   bj_gate_walker #(
@@ -707,128 +607,44 @@ module bj_gate_list
   assign tick_o        = tick_q;
   assign change_done_o = change_done_q;
   assign config_err_o  = config_err_evt_q;
-  assign init_done_o   = init_done_q;
+  assign init_done_o   = init_done;
 
   if (PORT) begin : g_port
-    logic advance_running;
-    logic advance_bank;
-    logic [IdxW-1:0] advance_idx;
-    logic [RowW-1:0] advance_row;
-    logic advance_fire;
-    logic advance_fire_swap_raw;
-    logic [RowW-1:0] advance_load_row;
-    logic advance_load_bank;
-    bj_lin_t advance_nxt_time;
-    logic [RowW-1:0] advance_nxt_row;
-    bj_port_row_t advance_next;
-    bj_port_row_t main_next;
-    bj_port_row_t advance_ready;
-    bj_port_row_t main_load;
-    logic [1:0][GCL_LEN_W:0] in_flight_q;
-    logic [1:0][GCL_LEN_W:0] in_flight_d;
-    logic advance_skip;
-    logic hold_skipped;
-    logic hold_passed;
-    logic hold_d;
-    logic hold_up;
-    logic hold_down;
-    logic advance_bank_d;
-    logic main_bank_d;
-
-    assign advance_next = bj_port_row_t'(advance_load_row);
-    assign main_next = bj_port_row_t'(main_nxt_row);
-    assign advance_ready = bj_port_row_t'(advance_nxt_row);
-    assign main_load = bj_port_row_t'(main_load_row);
-    assign advance_fire_swap = advance_fire_swap_raw;
-
-    // The advance walker sees the list HOLD_ADVANCE earlier
-    bj_gate_walker #(
-        .ENTRIES(ENTRIES),
-        .WIDTH  (RowW),
-        .SETTLE (2)
-    ) u_advance (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .lin_i           (lin_i),
-        .inc_i           (inc_i),
-        .stop_i          (walker_stop),
-        .shift_i         (shift_i),
-        .shift_lin_i     (shift_lin_i),
-        .resched_i       (resched_q[1]),
-        .pend_i          (pend_visible && !advance_swapped_q),
-        .cct_i           (cct_advance_q),
-        .pend_bank_i     (pend_bank),
-        .swap_row_i      (swap_row_q),
-        .swap_row_valid_i(swap_valid_q),
-        .len_i           (bank_len_q),
-        .cycle_i         (bank_cycle_q),
-        .ext_i           (bank_ext_q),
-        .rd_req_o        (rd_req[RdAdvance]),
-        .rd_bank_o       (rd_bank[RdAdvance]),
-        .rd_idx_o        (rd_idx[RdAdvance]),
-        .rd_gnt_i        (rd_gnt[RdAdvance]),
-        .rdata_i         (ram_rdata),
-        .running_o       (advance_running),
-        .bank_o          (advance_bank),
-        .cur_idx_o       (advance_idx),
-        .cur_row_o       (advance_row),
-        .fire_o          (advance_fire),
-        .fire_swap_o     (advance_fire_swap_raw),
-        .skip_next_o     (advance_skip),
-        .load_row_o      (advance_load_row),
-        .load_bank_o     (advance_load_bank),
-        .nxt_time_o      (advance_nxt_time),
-        .nxt_row_o       (advance_nxt_row)
+    bj_gate_hold #(
+        .ENTRIES(ENTRIES)
+    ) u_hold (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .lin_i            (lin_i),
+        .inc_i            (inc_i),
+        .stop_i           (walker_stop),
+        .shift_i          (shift_i),
+        .shift_lin_i      (shift_lin_i),
+        .resched_i        (resched_q[1]),
+        .pend_i           (pend_visible && !advance_swapped_q),
+        .cct_i            (cct_advance_q),
+        .pend_bank_i      (pend_bank),
+        .swap_row_i       (swap_row_q),
+        .swap_row_valid_i (swap_valid_q),
+        .len_i            (bank_len_q),
+        .cycle_i          (bank_cycle_q),
+        .ext_i            (bank_ext_q),
+        .rd_req_o         (rd_req[RdAdvance]),
+        .rd_bank_o        (rd_bank[RdAdvance]),
+        .rd_idx_o         (rd_idx[RdAdvance]),
+        .rd_gnt_i         (rd_gnt[RdAdvance]),
+        .rdata_i          (ram_rdata),
+        .main_fire_i      (main_fire),
+        .main_swap_i      (main_swap),
+        .main_skip_i      (main_skip),
+        .main_bank_i      (main_bank),
+        .main_load_bank_i (main_load_bank),
+        .main_load_row_i  (bj_port_row_t'(main_load_row)),
+        .main_next_row_i  (bj_port_row_t'(main_nxt_row)),
+        .running_o        (advance_running),
+        .fire_swap_o      (advance_fire_swap),
+        .hold_o           (hold_q)
     );
-
-    // Hold: raised by the advance walker, released by the main walker. Each
-    // bank counts the hold entries passed ahead and not yet reached, and a
-    // release is ignored while any count is above zero.
-    assign advance_bank_d = advance_fire ? advance_load_bank : advance_bank;
-    assign main_bank_d = main_fire ? main_load_bank : main_bank;
-    assign hold_up = advance_fire && advance_next.op == GATE_OP_HOLD;
-
-    // An old entry due in the same cycle as the look-ahead swap is passed
-    // over by the walker, but it still started before the swap, so its hold
-    // is raised and counted against the old bank.
-    assign hold_skipped = advance_skip && advance_ready.op == GATE_OP_HOLD;
-    assign hold_passed = main_skip && main_next.op == GATE_OP_HOLD;
-    assign hold_down = main_fire && main_load.op == GATE_OP_HOLD;
-
-    always_comb begin
-      in_flight_d = in_flight_q;
-      if (hold_skipped) in_flight_d[advance_bank] = in_flight_d[advance_bank] + 1'b1;
-      if (hold_passed && in_flight_d[main_bank] != '0) begin
-        in_flight_d[main_bank] = in_flight_d[main_bank] - 1'b1;
-      end
-      if (main_swap) in_flight_d[!main_bank_d] = '0;
-      if (hold_up) in_flight_d[advance_bank_d] = in_flight_d[advance_bank_d] + 1'b1;
-      if (hold_down && in_flight_d[main_bank_d] != '0) begin
-        in_flight_d[main_bank_d] = in_flight_d[main_bank_d] - 1'b1;
-      end
-
-      hold_d = hold_q;
-      if (walker_stop) begin
-        hold_d = 1'b0;
-        in_flight_d = '0;
-      end else if (main_swap) begin
-        hold_d = main_load.op == GATE_OP_HOLD || in_flight_d[main_bank_d] != '0;
-      end else if (hold_up || hold_skipped) begin
-        hold_d = 1'b1;
-      end else if (main_fire && main_load.op == GATE_OP_RELEASE && in_flight_d == '0) begin
-        hold_d = 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        in_flight_q <= '0;
-        hold_q      <= 1'b0;
-      end else begin
-        in_flight_q <= in_flight_d;
-        hold_q      <= hold_d;
-      end
-    end
 
     // Close offsets of the committed list
     bj_gate_offsets #(
@@ -865,7 +681,7 @@ module bj_gate_list
         .fire_i      (main_fire),
         .fire_swap_i (main_fire_swap),
         .nxt_time_i  (main_nxt_time),
-        .nxt_row_i   (main_next),
+        .nxt_row_i   (bj_port_row_t'(main_nxt_row)),
         .swap_valid_i(pend_visible),
         .cct_i       (cct_q),
         .swap_never_i(first_never),
@@ -875,9 +691,9 @@ module bj_gate_list
     );
 
     `BJ_ASSERT(advance_leads, advance_running || !main_running || !enable_q)
-    `BJ_ASSERT(in_flight_bounded, 32'(in_flight_q[0]) <= ENTRIES && 32'(in_flight_q[1]) <= ENTRIES)
   end else begin : g_stream
     assign advance_fire_swap = 1'b0;
+    assign advance_running = 1'b0;
     assign rd_req[RdAdvance] = 1'b0;
     assign rd_bank[RdAdvance] = 1'b0;
     assign rd_idx[RdAdvance] = '0;
@@ -898,10 +714,6 @@ module bj_gate_list
   assign hold_o = hold_q;
 
   // Assertions
-  `BJ_ASSERT(table_write_not_oper, tbl_req_i.valid && tbl_req_i.write |-> !tbl_req_i.oper)
-  `BJ_ASSERT(one_table_request, tbl_req_i.valid |-> !tbl_rd_q && !tbl_data_q)
-  `BJ_ASSERT(one_write_source, $onehot0({tbl_req_i.valid && tbl_req_i.write && !locked, pass_we,
-                                         copy_wr_q}))
   `BJ_ASSERT(swap_while_pending, main_swap |-> pend_visible)
   `BJ_ASSERT(grant_one_per_bank, $countones(rd_gnt) <= 2)
   `BJ_ASSERT_KNOWN(phase_known, phase_q)

@@ -254,6 +254,54 @@ module bj_time_gate
   assign tbl_rsp_valid_o = tbl_rsp_valid_q;
   assign tbl_rsp_o = tbl_rsp_q;
 
+  // Stream gate lists share one RAM per group
+  localparam int GroupLists = 16;
+  localparam int NumGroups = (NUM_SGATES + GroupLists - 1) / GroupLists;
+  localparam int SgateRowAddrW = SGCL_IDX_W + 1;
+
+  logic [NUM_SGATES-1:0] sg_rd_req;
+  logic [NUM_SGATES-1:0] sg_rd_urgent;
+  logic [NUM_SGATES-1:0][SgateRowAddrW-1:0] sg_rd_addr;
+  logic [NUM_SGATES-1:0] sg_rd_gnt;
+  logic [NUM_SGATES-1:0][SGATE_ENTRY_W-1:0] sg_rdata;
+  logic [NUM_SGATES-1:0] sg_wr_req;
+  logic [NUM_SGATES-1:0][SgateRowAddrW-1:0] sg_wr_addr;
+  logic [NUM_SGATES-1:0][SGATE_ENTRY_W-1:0] sg_wr_data;
+  logic [NUM_SGATES-1:0] sg_wr_gnt;
+  logic [NUM_SGATES-1:0] sg_init_done;
+
+  for (genvar g = 0; g < NumGroups; g++) begin : g_group
+    localparam int First = g * GroupLists;
+    localparam int Lists = NUM_SGATES - First < GroupLists ? NUM_SGATES - First : GroupLists;
+
+    logic [SGATE_ENTRY_W-1:0] rdata;
+    logic bank_init_done;
+
+    bj_gate_bank #(
+        .LISTS  (Lists),
+        .ENTRIES(SGCL_ENTRIES),
+        .WIDTH  (SGATE_ENTRY_W)
+    ) u_bank (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .rd_req_i   (sg_rd_req[First+:Lists]),
+        .rd_urgent_i(sg_rd_urgent[First+:Lists]),
+        .rd_addr_i  (sg_rd_addr[First+:Lists]),
+        .rd_gnt_o   (sg_rd_gnt[First+:Lists]),
+        .rdata_o    (rdata),
+        .wr_req_i   (sg_wr_req[First+:Lists]),
+        .wr_addr_i  (sg_wr_addr[First+:Lists]),
+        .wr_data_i  (sg_wr_data[First+:Lists]),
+        .wr_gnt_o   (sg_wr_gnt[First+:Lists]),
+        .init_done_o(bank_init_done)
+    );
+
+    for (genvar l = First; l < First + Lists; l++) begin : g_fan
+      assign sg_rdata[l]     = rdata;
+      assign sg_init_done[l] = bank_init_done;
+    end
+  end
+
   // Lists
   logic [NUM_LISTS-1:0] change_done;
   logic [NUM_LISTS-1:0] config_err;
@@ -262,6 +310,8 @@ module bj_time_gate
   for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list
     localparam bit IsPort = l < NUM_NET_PORTS;
     localparam int StateW = IsPort ? NUM_CLASSES : 2 + CLASS_W;
+    localparam int ExtIdxW = IsPort ? GCL_IDX_W : SGCL_IDX_W;
+    localparam int ExtRowW = IsPort ? PORT_ROW_W : SGATE_ENTRY_W;
 
     bj_list_reg_req_t reg_req;
     bj_list_tbl_req_t tbl_req;
@@ -269,6 +319,16 @@ module bj_time_gate
     logic hold;
     logic [NUM_CLASSES-1:0][TTC_W-1:0] ttc;
     logic tick;
+    logic ext_rd_req;
+    logic ext_rd_urgent;
+    logic [ExtIdxW:0] ext_rd_addr;
+    logic ext_rd_gnt;
+    logic [ExtRowW-1:0] ext_rdata;
+    logic ext_wr_req;
+    logic [ExtIdxW:0] ext_wr_addr;
+    logic [ExtRowW-1:0] ext_wr_data;
+    logic ext_wr_gnt;
+    logic ext_init_done;
 
     always_comb begin
       reg_req = list_reg_req;
@@ -309,14 +369,38 @@ module bj_time_gate
         .tick_o       (tick),
         .change_done_o(change_done[l]),
         .config_err_o (config_err[l]),
-        .init_done_o  (list_init_done[l])
+        .init_done_o  (list_init_done[l]),
+        .ext_rd_req_o   (ext_rd_req),
+        .ext_rd_urgent_o(ext_rd_urgent),
+        .ext_rd_addr_o  (ext_rd_addr),
+        .ext_rd_gnt_i   (ext_rd_gnt),
+        .ext_rdata_i    (ext_rdata),
+        .ext_wr_req_o   (ext_wr_req),
+        .ext_wr_addr_o  (ext_wr_addr),
+        .ext_wr_data_o  (ext_wr_data),
+        .ext_wr_gnt_i   (ext_wr_gnt),
+        .ext_init_done_i(ext_init_done)
     );
 
     if (IsPort) begin : g_port
+      assign ext_rd_gnt    = 1'b0;
+      assign ext_rdata     = '0;
+      assign ext_wr_gnt    = 1'b0;
+      assign ext_init_done = 1'b0;
       assign port_gate_o[l].open = state;
       assign port_gate_o[l].ttc  = ttc;
       assign port_gate_o[l].hold = hold;
     end else begin : g_stream
+      assign sg_rd_req[l-NUM_NET_PORTS]    = ext_rd_req;
+      assign sg_rd_urgent[l-NUM_NET_PORTS] = ext_rd_urgent;
+      assign sg_rd_addr[l-NUM_NET_PORTS]   = ext_rd_addr;
+      assign ext_rd_gnt                    = sg_rd_gnt[l-NUM_NET_PORTS];
+      assign ext_rdata                     = sg_rdata[l-NUM_NET_PORTS];
+      assign sg_wr_req[l-NUM_NET_PORTS]    = ext_wr_req;
+      assign sg_wr_addr[l-NUM_NET_PORTS]   = ext_wr_addr;
+      assign sg_wr_data[l-NUM_NET_PORTS]   = ext_wr_data;
+      assign ext_wr_gnt                    = sg_wr_gnt[l-NUM_NET_PORTS];
+      assign ext_init_done                 = sg_init_done[l-NUM_NET_PORTS];
       assign sgate_o[l-NUM_NET_PORTS].open      = state[0];
       assign sgate_o[l-NUM_NET_PORTS].ipv_valid = state[1];
       assign sgate_o[l-NUM_NET_PORTS].ipv       = state[4:2];

@@ -127,8 +127,8 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   frame start. A third staged cell or an urgency signal from the transmit side
   is the planned fix.
 - The receive header FIFO wait has a hard bound for express contexts only.
-- Stream gate lists are kept in flops (about 151,000) rather than in RAM
-  banks, and `bj_gate_list.sv` is at the size where it should be split.
+- `bj_gate_list.sv` is still about 720 lines after the bank access and the
+  hold walker moved into units of their own.
 - VLAN and multicast table reads by software pause header lookups for a few
   cycles. FDB commands, learning and aging never do.
 - A lookup hit recorded in the cycle in which aging removes the entry does not
