@@ -1073,8 +1073,12 @@ with a 3.125 ns increment, time_o reading 1,000.0 ns, 1,003.125 ns and
 1,006.25 ns in three cycles, a change at 1,001 ns shows in the second cycle.
 This holds for lists of 1 to 256 entries and for every entry that lasts at
 least 32 cycles (100 ns at the reset increment). An entry shorter than that
-can delay the next change by up to 32 cycles. Later changes stay on their own
-times, and no change is lost or repeated.
+can delay the next change by up to 32 cycles, because the engine fetches each
+entry from RAM while the one before it runs. That takes up to 12 cycles for a
+port list and up to 22 for a stream gate list, which waits for the RAM it
+shares with 15 other lists (38 when the list's own read of the new list's
+entry 0 goes first, right after a change time is set). Later changes stay on their own times, and no
+change is lost or repeated.
 
 Config change
 ~~~~~~~~~~~~~
@@ -1116,8 +1120,12 @@ gate, ``ADMIN_STATE``) from the accepted change until the CCT.
 
 The admin list is locked from the accepted ``CONFIG_CHANGE`` until the swap is
 done and the admin copy is rewritten, which takes at most 300 cycles after the
-CCT. A table write to a locked list fails with ``ERR`` and leaves the entry as
-it was. ``GATE_STATUS.ADMIN_LOCKED`` shows the lock. Reads of a locked list
+CCT for a port list. A stream gate list shares its RAM with 15 other lists
+(stream gates 0 to 15, 16 to 31, and so on), so its copy takes about 100
+cycles when it swaps alone and up to 1,100 cycles when all 16 lists of its
+group swap at the same CCT. These two figures follow from the RAM arbitration
+and are not measured. A table write to a locked list fails with ``ERR`` and
+leaves the entry as it was. ``GATE_STATUS.ADMIN_LOCKED`` shows the lock. Reads of a locked list
 work.
 
 Clearing ``ENABLE`` stops the list at once: the port gates open and ``hold``
@@ -1167,10 +1175,20 @@ no close is scheduled: the gate is disabled, no list runs and none is pending,
 or the class is open in every entry of the running list. A figure that does
 not fit in 32 bits reads 0xFFFFFFFE. While a change is pending, ``ttc`` is the
 smaller of the old list's figure and the time to the CCT plus the time from
-the new list's entry 0 to its first close of the class. The restart that
+the new list's entry 0 to its first close of the class. When no list was
+running, the old figure is ``TTC_NEVER`` for a class open in
+``ADMIN_GATE_STATES``, so ``ttc`` counts down to that first close. The rule
+holds from the third cycle after ``GATE_STATUS.SCHEDULED`` sets. Before that
+the CCT is not known and ``ttc`` follows the old list alone, so a frame
+selected then may run past a close that the new list brings soon after the
+CCT. ``GATE_SETUP_LEAD`` can be raised to keep such a frame clear of the
+CCT. The restart that
 follows a step counts as a pending change for this rule. When a cycle time
 extension lengthens the old list's last cycle, ``ttc`` can be smaller than
-the true figure for that cycle.
+the true figure for that cycle, because the old list's figure assumes that
+its cycle ends at its own cycle time. ``ttc`` is never larger than the true
+figure, so length-aware gating may hold a frame back in that cycle but never
+lets one run past a close.
 
 Offset step
 ~~~~~~~~~~~

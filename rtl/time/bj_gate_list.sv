@@ -677,7 +677,7 @@ module bj_gate_list
         .shift_i     (shift_i),
         .shift_lin_i (shift_lin_i),
         .enable_i    (enable_q),
-        .clear_i     (walker_stop || (!main_running && !main_fire)),
+        .clear_i     (walker_stop),
         .fire_i      (main_fire),
         .fire_swap_i (main_fire_swap),
         .nxt_time_i  (main_nxt_time),

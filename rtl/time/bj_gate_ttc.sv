@@ -6,7 +6,8 @@
 // for the next one, each already limited by the close that a pending swap
 // brings. The output register is loaded with the close time less the counter
 // of the next cycle, taking the next entry's close time when the walker
-// changes entry in this cycle, so ttc_o is exact in every cycle.
+// changes entry in this cycle, so ttc_o is exact in every cycle. With no list
+// running the running close is never, so a pending swap alone sets it.
 module bj_gate_ttc
   import bj_pkg::*;
   import bj_gate_pkg::*;

@@ -1113,5 +1113,39 @@ module tb_time_gate;
     if (ttc_checks < 100_000 || ticks < 10_000 || hold_edges < 1000 || releases_ignored < 10 ||
         hold_dropped_at_swap != 1)
       $fatal(1, "gate run did not reach every case");
+
+    // A change pending on a port with no list running: ttc runs down to the
+    // new list's first close of each class (class 3 closes at the CCT, class 5
+    // 400 ns after it, the others never)
+    begin
+      Sched s;
+      longint t_req;
+      longint cct;
+      int pend_checks = 0;
+      s = fixed_list(3, '{0, 0, 0}, '{8'hF7, 8'hDF, 8'hFF}, '{64'd400, 64'd300, 64'd500},
+                     64'd1200, 64'd0);
+      s.base = lin_of(time_out) + 64'd200_000;
+      load_list(0, s);
+      request_change(0, t_req);
+      read_change_time(0, cct);
+      if (cct != s.base) $fatal(1, "port 0 change time %0d, expected %0d", cct, s.base);
+      while (lin_of(time_out) + 64'd100 < cct) begin
+        longint now;
+        @(negedge clk);
+        now = lin_of(time_out);
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          longint want;
+          want = c == 3 ? cct - now : c == 5 ? cct + 400 - now : longint'(TTC_NEVER);
+          if (longint'(port_gate[0].ttc[c]) != want) begin
+            $fatal(1, "time %0d: port 0 class %0d ttc %0d while its first list is pending, expected %0d",
+                   now, c, port_gate[0].ttc[c], want);
+          end
+          pend_checks++;
+        end
+      end
+      reg_write(list_base(0), 0);
+      $display("pending ttc: %0d checks before the first list of port 0", pend_checks);
+      if (pend_checks < 10_000) $fatal(1, "pending ttc checked only %0d times", pend_checks);
+    end
   endtask
 endmodule

@@ -142,9 +142,10 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   a stream gate's octet limit right after reset.
 - Reads of the stream filter and stream gate counters have no upper bound
   while a filtering outcome arrives in every cycle.
-- Time to close can read low during a stretched last cycle (cycle time
-  extension), and an entry shorter than about 12 cycles after truncation
-  delays the next change.
+- Time to close can read low in a cycle that a pending change cuts short or
+  stretches, and an entry shorter than 32 cycles (after truncation by the
+  cycle time) can delay the next change. Both are limits stated with their
+  reasons in `doc/interface.rst` ("Schedule" and "Time to close").
 - The queue manager's entry RAM is still 256 tiles of `fakeregfile_128x64`.
   In the whole-switch synthesis of the RTL before this round, its read address
   net failed by 6.9 ns before buffering (`doc/timing.rst`).
