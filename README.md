@@ -96,7 +96,8 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | First register access after reset | first cycle | handshake in the first cycle | `regs`, `reset_traffic` |
 | Statistics counter read | 8 cycles | 6 cycles | `stats_lines` |
 | Cut-through latency | 64 cycles | not built | |
-| Gate accuracy | first cycle at or after the time | 101 hold edges and 43 first starts exact across swaps (`gate_swap_past`); the full check fails (see known issues) | `gate_accuracy` |
+| Gate accuracy, engine | first cycle at or after the time | every change exact: 20,590 port gate changes, 6,507 hold edges, 173,830 stream gate changes, 10.9 M time-to-close checks over lists of 1, 2, 256 and random lengths with 32-cycle intervals, 77 swaps and 2 steps | `tb_time_gate` (`make build/unit/tb_time_gate/Vtb_time_gate`) |
+| Gate accuracy, top level | first cycle at or after the time | 101 hold edges and 43 first starts exact across swaps (`gate_swap_past`); the full check fails (see known issues) | `gate_accuracy` |
 
 The throughput window is 200,000 cycles after warm-up, with every egress
 behind a standing queue so that store-and-forward latency does not show as
@@ -153,9 +154,13 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   new and changed units did not finish, and no unit meets a figure until they
   do. The buffer manager's read and write ready signals are combinational from
   the requests across units. Nothing has been placed and routed at full size.
-- The planted faults of the gate engine, the transmit additions and the
-  statistics RAMs are not drawn yet. CI takes longer than its half-hour aim
-  (the top-level testbench build alone takes about 17 minutes and `make elab`
+- The planted faults of the gate engine (M41 to M46, run against
+  `tb_time_gate`) and of transmission selection, length-aware gating and the
+  shaper (M47 to M50, run against `tb_tx_port_net`) are drawn but not run
+  yet. M47 looks equivalent (at a time to close of exactly 32 ns both
+  branches give a zero margin), and M49 changes the second line of an
+  assertion rather than the design. The faults of the statistics RAMs are not
+  drawn yet. CI takes longer than its half-hour aim (the top-level testbench build alone takes about 17 minutes and `make elab`
   9 minutes on 8 cores).
 - Multicast is limited to one queued copy per cycle for the whole switch.
   Longer bursts are dropped at receive as `RX_DROP_COMMIT_FULL`.
