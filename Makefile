@@ -21,7 +21,7 @@ endif
 
 TOP_BIN := $(BUILD)/top/Vtb_top
 
-.PHONY: all lint elab cases test mutants clean
+.PHONY: all lint elab cases test mutants formal clean
 
 all: lint elab test
 
@@ -79,6 +79,17 @@ test: cases $(BUILD)/tests.txt
 # Planted faults, each applied to a copy and run against its catching test
 mutants:
 	JOBS=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) BUILD=$(BUILD) dv/mutants/run.sh
+
+# Proofs, one SymbiYosys file each; an undecided proof fails like a false one
+FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+formal:
+	@mkdir -p $(BUILD)/formal
+	@fail=0; for job in $(FORMAL_JOBS); do \
+	  rm -rf $(abspath $(BUILD))/formal/$$job; \
+	  if (cd dv/formal && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/$$job $$job.sby > /dev/null 2>&1) && \
+	     grep -q 'DONE (PASS' $(BUILD)/formal/$$job/logfile.txt; then echo "formal: $$job proved"; \
+	  else echo "formal: $$job FAILED ($(BUILD)/formal/$$job/logfile.txt)"; fail=1; fi; \
+	done; exit $$fail
 
 include syn/synth.mk
 

@@ -26,7 +26,8 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
      - The one-cycle enqueue check counts free descriptors less those promised
        to copies still being linked, before the fanout is fixed.
      - ``tb_queue_manager`` (multicast into a nearly empty pool),
-       ``dr1_pool``
+       ``dr1_pool``. The ownership proof covers one bank's free list only
+       (``make formal``, ``free_list``)
    * - DR2
      - critical
      - An admin list without hold entries replaces a list while its hold
@@ -56,7 +57,9 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
        read misses the 8-cycle bound.
      - The first two cells of every express head are staged in the transmit
        adapter, and every side stages two cells before it starts a frame.
-     - ``tb_tx_port``, ``express_delay``
+     - ``tb_tx_port``, ``express_delay``. ``make formal`` proves the bank
+       wait bounds the staging relies on (``bank_arbiter``), not the express
+       bound end to end
    * - DR6
      - critical
      - A slow cut-through frame waits for a whole cell before its header
@@ -69,7 +72,8 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
      - A broadcast cell read in consecutive slots gets stale counts from the
        count RAM and is never freed.
      - Two-stage read-modify-write with same-address forwarding.
-     - ``tb_buffer_manager`` (back-to-back reads of one cell)
+     - ``tb_buffer_manager`` (back-to-back reads of one cell), and the proof
+       ``read_count`` of ``make formal`` with the forwarding path in
    * - DR8
      - major
      - Five counter groups need 3.7 read-modify-writes per cycle against one

@@ -458,6 +458,56 @@ feature lands, under the name given here.
        against the model
      - DR4
 
+Proofs
+------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``. Each
+harness instantiates one unit, constrains its inputs to what its neighbours
+do, and states its properties as immediate assertions, because Yosys takes
+no SVA sequences. Every job runs two engines: ABC's PDR, which proves, and a
+k-induction engine whose base case finds short counterexamples. A job passes
+only when the log says the proof is done and passed, so a time-out or an
+error fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Unit and size
+     - Property
+   * - ``read_count``
+     - ``bj_bm_read_count``, full size, ops on two rows
+     - Every read op reports the fanout reached exactly when the reads of
+       that cell since its write, counted in the harness, meet the fanout,
+       with ops on another row in between (DR7). The count logic treats all
+       rows alike, so two rows stand for all of them.
+   * - ``bank_arbiter``
+     - ``bj_bm_arbiter``, full size (9 express, 9 preemptable, 21 write and
+       discard requesters)
+     - With requests held until granted and slots alternating from either
+       phase, no read waits more than 35 cycles and no write or discard op
+       more than 41, the bounds of ``doc/buffer_manager.rst``.
+   * - ``free_list``
+     - ``bj_bm_free_list`` with ``BJ_FORMAL`` (4 rows a bank, 32 cells)
+     - A row handed out is never owned already, the free count equals the
+       rows not owned, and a free row is offered within 3 cycles.
+   * - ``tx_select``
+     - ``bj_tx_select``, free inputs
+     - The preemptable side never starts while hold is requested, no side
+       starts a class whose gate is closed, that is not staged, not mapped to
+       it, short of credit or (where length-aware gating applies) too long,
+       and with preemption inactive the sides never start together.
+
+The same rules are concurrent assertions in the units themselves
+(``ReadCountNotPastFanout``, ``FreeListCountExact``, ``SelNoPreStartUnderHold``,
+``SelStartGateOpen`` and the rest), which every simulation checks, and
+``tb_buffer_manager`` checks the bank bounds on every handshake.
+
+The proofs are per unit. The ownership of a cell across the receive
+contexts, commit, the queues and the read counts, the queue order, the
+express delay bound end to end, and the gate engine's cycle-boundary rule
+are checked by simulation only; no proof covers them yet.
+
 Assumptions
 -----------
 

@@ -27,6 +27,19 @@ indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
 lines[index] = indent + new
 open(path, 'w').write('\n'.join(lines))
 PY
+  # A proof kills a fault only by failing; a proof that runs out of time
+  # decides nothing, so the fault counts as a survivor
+  if [ "${test%%:*}" = formal ]; then
+    job=${test#formal:}
+    (cd "$dir/dv/formal" && TMPDIR=/tmp timeout 1800 sby -f -d ../../build/formal/$job $job.sby > /dev/null 2>&1)
+    if grep -q 'DONE (FAIL' "$dir/build/formal/$job/logfile.txt" 2>/dev/null; then
+      echo "$id killed"
+    else
+      echo "$id survived"
+    fi
+    return
+  fi
+
   tb=${test%%:*}
   bin=build/unit/$tb/V$tb
   args="+verilator+rand+reset+2 +verilator+seed+1"

@@ -2,6 +2,7 @@
 //
 // Sizes default to the full product. A layout run at reduced size defines
 // BJ_REDUCED, which shrinks the memories but keeps every interface the same.
+// Proofs define BJ_FORMAL for a buffer of 32 cells.
 
 package bj_pkg;
 
@@ -49,7 +50,9 @@ package bj_pkg;
   localparam int CELL_COUNT_W = 7;
   localparam int NUM_BANKS = 8;
   localparam int BANK_W = 3;
-`ifdef BJ_REDUCED
+`ifdef BJ_FORMAL
+  localparam int BANK_ROWS = 4;
+`elsif BJ_REDUCED
   localparam int BANK_ROWS = 256;
 `else
   localparam int BANK_ROWS = 2048;

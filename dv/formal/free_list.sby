@@ -1,0 +1,21 @@
+[options]
+mode prove
+depth 20
+
+[engines]
+abc pdr
+smtbmc bitwuzla
+
+[script]
+read_slang -DBJ_FORMAL --top bj_fv_free_list bj_pkg.sv bj_fifo.sv bj_ram_tp.sv bj_bm_free_list.sv bj_fv_free_list.sv -I .
+prep -top bj_fv_free_list
+memory_map
+opt -fast
+
+[files]
+../../rtl/pkg/bj_pkg.sv
+../../rtl/common/bj_assert.svh
+../../rtl/common/bj_fifo.sv
+../../rtl/common/bj_ram_tp.sv
+../../rtl/bm/bj_bm_free_list.sv
+bj_fv_free_list.sv
