@@ -21,7 +21,7 @@ module bj_fifo #(
 
   localparam int PtrW = DEPTH > 1 ? $clog2(DEPTH) : 1;
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [DEPTH-1:0][WIDTH-1:0] slot_q;
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
@@ -30,7 +30,7 @@ module bj_fifo #(
 
   assign in_ready_o = count_q != CountW'(DEPTH);
   assign out_valid_o = count_q != '0;
-  assign out_data_o = mem_q[rd_ptr_q];
+  assign out_data_o = slot_q[rd_ptr_q];
   assign count_o = count_q;
   assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_o && out_ready_i;
@@ -55,9 +55,10 @@ module bj_fifo #(
     end
   end
 
-  // Storage needs no reset, only the pointers do
+  // Storage needs no reset, only the pointers do. A packed vector of slots
+  // keeps synthesis from inferring a memory, so a deep FIFO stays in flops.
   always_ff @(posedge clk_i) begin
-    if (push) mem_q[wr_ptr_q] <= in_data_i;
+    if (push) slot_q[wr_ptr_q] <= in_data_i;
   end
 
   `BJ_ASSERT(FifoNoOverflow, in_valid_i && !clear_i |-> in_ready_o || !push)
