@@ -208,10 +208,13 @@ Tests
        every cycle. Every frame start must follow a selection in an open
        cycle of its class, and after each opening of a class with frames
        waiting and an idle side, the first start comes exactly 4 cycles
-       (preemptable) or 7 cycles (express, length-aware gating) later
+       (preemptable) or 7 cycles (express, length-aware gating) later. A
+       preemptable frame kept back by a hold must start in the cycle the
+       hold falls, and some cycle of the 4 before the hold rose must have
+       been able to select it
      - Scheduled traffic, Transmission
-     - Fails. A class 2 frame of port 1 starts in the cycle its gate opens,
-       4 cycles before the earliest start the model allows
+     - Fails. Ports 0 and 1 are exact at all 156 openings checked. On the
+       256-entry list of port 2 one first start comes a cycle late
    * - ``gate_swap_past``
      - Admin lists swapped mid-cycle with base times in the past. The CCT
        must be the base rolled forward to the first cycle start after the
@@ -234,8 +237,8 @@ Tests
        hold high, the same list with a 100 ns advance drops it, and a swap
        onto a list whose entry 0 is a short release keeps hold high
      - Hold and release, R5
-     - Fails. A class 2 frame of port 2 starts in the cycle its gate opens,
-       4 cycles before the earliest start the model allows
+     - Passes. 85 hold edges, 94 first starts exact, 667 starts within
+       their gates
    * - ``lag``
      - With the time line on a 25 ns grid, a 100 ns express window at
        25 Gb/s must take one 192-octet frame (68 ns plus 32) in each cycle at
@@ -262,6 +265,19 @@ Tests
        its last ingress beat to its first egress beat
      - Credit-based shaper
      - Passes. 400,088 bits against 400,000 (100.022 %)
+   * - ``cbs_blocked``
+     - A class shaped at 4 Gb/s on a 10 Gb/s port where every class is
+       express, beside a lower class of mostly 1,518-octet frames that cannot
+       be preempted, both backlogged behind a stalled egress when the shaper
+       starts. The credit is replayed from the frame starts (idle slope in
+       every cycle, the frame's cost at its selection). Every selection must
+       be the shaped class when its credit is zero or more and the lower
+       class when it is negative, within 8 cycles of idle slope for when the
+       enable takes effect, and the shaped class must send two or more frames
+       after a long lower frame at least 5 times
+     - Credit-based shaper
+     - Passes. 431 shaped and 201 lower frames replayed, 79 bursts of 212
+       shaped frames after a lower frame
 
    * - ``learn``
      - Unknown destinations flood until their stations send, a learned
@@ -330,9 +346,18 @@ Tests
      - Timestamped host frames to every port among other traffic, each
        timestamp equal to the time model in the cycle the first beat was
        offered, a FIFO of one port overflowing with ``OVERFLOW`` and its
-       interrupt, and steps forward and back while timestamped frames leave
+       interrupt, and steps forward and back while timestamped frames leave,
+       with at least one of them starting before each step and one after
      - Egress timestamps
      - See "Failures"
+   * - ``psfp_gate_reset``
+     - Every stream gate's ``GATE_OCTETS`` read right after reset and
+       initialization, then octet limits of exactly one frame on six gates
+       (with and without the closure): that frame passes and a 64-octet
+       frame after it is dropped, with ``GATE_OCTETS``, ``GATE_STATUS`` and
+       the filter and gate counters compared with the model
+     - Per-stream filtering and policing
+     - Passes
 
 Failures
 --------

@@ -153,9 +153,6 @@ function longint unsigned stats_counter(int group, int row, int index, output bi
   known = 1;
   case (group)
     STATS_GROUP_RX: begin
-      if ((index == RXS_OCTETS || (index >= RXS_SIZE && index < RXS_DROP)) &&
-          stats.rx_len_unknown[row])
-        known = 0;
       return stats.rx[row][index];
     end
     STATS_GROUP_TX: begin

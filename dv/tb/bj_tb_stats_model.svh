@@ -118,14 +118,10 @@ class bj_stats;
   longint unsigned filter[NUM_FILTERS][NUM_FILTER_STATS];
   longint unsigned sgate[NUM_SGATES][NUM_SGATE_STATS];
 
-  // Receive lengths the model cannot know (truncated frames)
-  bit rx_len_unknown[NUM_PORTS];
-
   // Base values left by a clear under traffic are not modelled; only idle clears are used
   function void clear(logic [5:0] groups);
     if (groups[STATS_GROUP_RX]) begin
       foreach (rx[p, i]) rx[p][i] = 0;
-      foreach (rx_len_unknown[p]) rx_len_unknown[p] = 0;
     end
     if (groups[STATS_GROUP_TX]) foreach (tx[p, i]) tx[p][i] = 0;
     if (groups[STATS_GROUP_CLASS]) foreach (cls[p, i]) cls[p][i] = 0;
@@ -133,16 +129,15 @@ class bj_stats;
     if (groups[STATS_GROUP_SGATE]) foreach (sgate[g, i]) sgate[g][i] = 0;
   endfunction
 
+  // An oversize frame is stored up to the maximum length and counted with that length
   function void rx_frame(int p, int side, octets_t d, bit truncated);
     int bucket;
+    int len;
+    len = truncated ? MAX_FRAME_OCTETS : d.size();
     rx[p][RXS_FRAMES+side]++;
     rx[p][RXS_CAST+int'(cast_of(d))]++;
-    if (truncated) begin
-      rx_len_unknown[p] = 1;
-      return;
-    end
-    rx[p][RXS_OCTETS] += d.size();
-    bucket = size_bucket(d.size());
+    rx[p][RXS_OCTETS] += len;
+    bucket = size_bucket(len);
     if (bucket >= 0) rx[p][RXS_SIZE+bucket]++;
   endfunction
 

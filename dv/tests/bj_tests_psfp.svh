@@ -423,3 +423,60 @@ task test_psfp_meter();
                     model.commit[DROP_NONE] + model.commit[DROP_METER] + model.loose_commits));
   end
 endtask
+
+// Stream gate octet limits right after reset: every count reads 0, and a limit of exactly one
+// frame passes that frame and drops the next
+task test_psfp_gate_reset();
+  reset_and_init();
+  for (int g = 0; g < NUM_SGATES; g++) reg_check(REG_PSFP_GATE_BASE + 16 * g + PSFP_GATE_OCTETS);
+  setup_switch();
+  record_idle_cells();
+  for (int s = 1; s <= 6; s++) begin
+    psfp_write(TBL_STREAM_ID, s, sid_da_vid(station_mac(s), 1, s));
+    psfp_write(TBL_FILTER, s, filter_word(0, s));
+    psfp_gate_write(s, PSFP_GATE_OCTET_MAX, 100 + 50 * s);
+    psfp_gate_write(s, PSFP_GATE_CTRL, s % 2 ? 2 : 0);
+  end
+  for (int g = 0; g < NUM_SGATES; g++) reg_check(REG_PSFP_GATE_BASE + 16 * g + PSFP_GATE_OCTETS);
+  for (int s = 1; s <= 6; s++) send(s % 4, 0, frame_len(station_mac(s), s % 4, 100 + 50 * s));
+  wait_quiet();
+  for (int s = 1; s <= 6; s++) begin
+    reg_check(REG_PSFP_GATE_BASE + 16 * s + PSFP_GATE_OCTETS);
+    reg_check(REG_PSFP_GATE_BASE + 16 * s + PSFP_GATE_STATUS);
+  end
+  for (int s = 1; s <= 6; s++) send(s % 4, 0, frame_len(station_mac(s), s % 4, 64));
+  wait_quiet();
+  for (int s = 1; s <= 6; s++) begin
+    reg_check(REG_PSFP_GATE_BASE + 16 * s + PSFP_GATE_OCTETS);
+    reg_check(REG_PSFP_GATE_BASE + 16 * s + PSFP_GATE_STATUS);
+  end
+  finish_traffic();
+  check_stats(1, 1);
+endtask
+
+// Every frame of the errored set, one at a time, on a filtered stream. Each one that reaches
+// filtering counts in MATCHING only (result other), and one dropped at receive counts nowhere.
+task test_psfp_errored();
+  bj_case_file cf;
+  reset_and_init();
+  setup_switch();
+  record_idle_cells();
+  psfp_write(TBL_STREAM_ID, 1, sid_da_vid(station_mac(1), 1, 1));
+  psfp_write(TBL_FILTER, 1, filter_word(0, 1));
+  cf = load_cases(case_dir, "errored");
+  for (int i = 0; i < cf.items.size(); i++) begin
+    bj_frame f;
+    int p;
+    p = (i % 2) ? 0 : 4;
+    f = frame_from("errored", i, station_mac(1), p);
+    send(p, i % 2, f);
+    wait_quiet();
+    $display("psfp_errored: frame %0d of %0d octets from port %0d, MATCHING now %0d in the model",
+             i, f.data.size(), p, stats.filter[1][FLT_MATCHING]);
+    for (int k = 0; k < NUM_FILTER_STATS; k++)
+      stats_check(stats_addr(STATS_GROUP_FILTER, 1, k), $sformatf(
+                  "filter 1 counter %0d after errored frame %0d of %0d octets", k, i, f.data.size()));
+  end
+  finish_traffic();
+  check_stats(1, 1);
+endtask

@@ -232,11 +232,38 @@ function longint wire_ns(int p, int octets);
   return ((octets + WIRE_OVERHEAD) * 8 * 1000 + mbps - 1) / mbps;
 endfunction
 
+// A preemptable start at b with hold_req_o high in one of the 4 cycles before it was selected
+// just before a hold rose and kept back. It must come in the cycle the hold falls, and its
+// selection must fit before the rise r, in one of the cycles r - 4 to r - 1 with the hold low
+// and the gate open.
+function bit kept_back(int p, int tclass, bj_tx_start st);
+  longint rise;
+  bit held;
+  bit could_select;
+  held = 0;
+  for (longint t = st.t_start - SELECT_TO_BEAT; t < st.t_start; t++)
+    if (gates.hold_at[p][t]) held = 1;
+  if (!held) return 0;
+  check(gates.hold_at[p][st.t_start-1], $sformatf(
+        "port %0d class %0d frame kept back by a hold started at cycle %0d, not in the cycle the hold fell",
+        p, tclass, st.t_start));
+  rise = st.t_start - 1;
+  while (gates.hold_at[p].exists(rise - 1) && gates.hold_at[p][rise-1]) rise--;
+  could_select = 0;
+  for (longint t = rise - SELECT_TO_BEAT; t < rise; t++)
+    if (gates.hold_at[p].exists(t) && !gates.hold_at[p][t] && gates.states_at[p][t][tclass])
+      could_select = 1;
+  check(could_select, $sformatf(
+        "port %0d class %0d frame started at cycle %0d as the hold fell, but no cycle before the rise at %0d could select it",
+        p, tclass, st.t_start, rise));
+  return 1;
+endfunction
+
 // Frame starts against the gate states the model gave in each cycle. A start at b was
 // selected at b - 4 unless a hold kept its first beat back. Express frames pass length-aware
 // gating against the time to close seen 3 cycles before selection. After each opening of a
 // class that has frames waiting and an idle side, the first start must come exactly 4
-// (preemptable) or 7 (express) cycles after the opening.
+// (preemptable) or 7 (express) cycles after the opening, unless it is a frame kept back.
 task check_starts(int p, longint start_at, longint stop_at, output int exact, output int starts);
   bj_tx_start side_starts[NUM_SIDES][$];
   exact  = 0;
@@ -253,22 +280,29 @@ task check_starts(int p, longint start_at, longint stop_at, output int exact, ou
     foreach (side_starts[s][i]) begin
       bj_tx_start st;
       longint sel;
-      bit held;
       st = side_starts[s][i];
       sel = st.t_start - SELECT_TO_BEAT;
-      held = 0;
-      if (s == SIDE_PRE)
-        for (longint t = sel; t < st.t_start; t++) if (gates.hold_at[p][t]) held = 1;
-      if (held) continue;
+      if (s == SIDE_PRE) begin
+        check(!gates.hold_at[p][st.t_start], $sformatf(
+              "port %0d class %0d frame started at cycle %0d while hold_req_o was high", p, tclass,
+              st.t_start));
+        if (kept_back(p, tclass, st)) continue;
+      end
       starts++;
       check(gates.states_at[p].exists(sel) && gates.states_at[p][sel][tclass], $sformatf(
             "port %0d class %0d frame started at cycle %0d, selected while its gate was closed",
             p, tclass, st.t_start));
-      if (s == SIDE_EXP)
+      if (s == SIDE_EXP) begin
+        int k;
+        bj_gate_phase ph;
+        ph = gates.phase_of(p, sel - LAG_PIPE, k);
         check(gates.ttc_at[p][tclass][sel-LAG_PIPE] >= wire_ns(p, st.octets) + LAG_MARGIN_NS,
               $sformatf(
-              "port %0d express frame of %0d octets started at cycle %0d with %0d ns to close",
-              p, st.octets, st.t_start, gates.ttc_at[p][tclass][sel-LAG_PIPE]));
+              "port %0d express frame of %0d octets started at cycle %0d with %0d ns to close (%s, next phase from cycle %0d)",
+              p, st.octets, st.t_start, gates.ttc_at[p][tclass][sel-LAG_PIPE],
+              (ph != null && ph.running) ? "list running" : "no list running",
+              (k + 1 < gates.phases[p].size()) ? gates.phases[p][k+1].from_cycle : -1));
+      end
     end
 
     // First start after each opening
@@ -292,6 +326,9 @@ task check_starts(int p, longint start_at, longint stop_at, output int exact, ou
         bit held;
         held = 0;
         for (longint u = t; u <= t + SELECT_TO_BEAT; u++) if (gates.hold_at[p][u]) held = 1;
+        if (held) continue;
+        for (longint u = first.t_start - SELECT_TO_BEAT; u < first.t_start; u++)
+          if (gates.hold_at[p][u]) held = 1;
         if (held) continue;
       end
       check(first.t_start == t + latency, $sformatf(
@@ -615,7 +652,10 @@ task test_lag();
   start_at = gates.cycle_at(base);
   stop_at = start_at + 40 * 640;
 
-  // One express frame per window on ports 0 and 1, a stream of both kinds on port 2
+  // One express frame per window on ports 0 and 1, a stream of both kinds on port 2. Until the
+  // CCT the admin gates are open with the time to the CCT as time to close, so frames queued
+  // before then may leave at once; the test frames go in once the lists run.
+  while (cycle < start_at) wait_cycles(20);
   for (int k = 0; k < 40; k++) begin
     send(sched_source(0), SIDE_EXP, sent_size_frame(192, 0, SCHED_EXP_CLASS));
     if (k < 3) send(sched_source(1), SIDE_EXP, sent_size_frame(193, 1, SCHED_EXP_CLASS));
@@ -675,6 +715,19 @@ endtask
 
 // Preemption going inactive under a scheduled hold
 
+function void inactive_feed(bit express);
+  if (sched_sent[4][SIDE_PRE] - int'(sb.tx_frames[4][SIDE_PRE]) < 3) begin
+    send(sched_source(4), SIDE_PRE, sized_frame(1518, station_mac(4), sched_source(4),
+                                                 SCHED_PRE_CLASS));
+    sched_sent[4][SIDE_PRE]++;
+  end
+  if (express && sched_sent[4][SIDE_EXP] - int'(sb.tx_frames[4][SIDE_EXP]) < 2) begin
+    send(sched_source(4), SIDE_EXP, sized_frame(rnd_range(64, 600), station_mac(4),
+                                                 sched_source(4), SCHED_EXP_CLASS));
+    sched_sent[4][SIDE_EXP]++;
+  end
+endfunction
+
 task test_preempt_inactive_hold();
   bj_gate_list l;
   longint base;
@@ -694,18 +747,22 @@ task test_preempt_inactive_hold();
   gate_start_all(ports, '{l}, base);
   start_at = gates.cycle_at(base);
 
-  // Preemption goes inactive shortly after each hold rises and comes back after the release
+  // Preemption goes inactive shortly after each hold rises and comes back after the release.
+  // Up to the rise only 1,518-octet preemptable frames go to port 4, so the preemptable side is
+  // busy when the hold cuts its frame. Express frames come only while preemption is inactive.
   for (int k = 0; k < 12; k++) begin
     longint rise;
     rise = gates.cycle_at(base + 5000 * k + 2000);
     while (cycle < rise + 40) begin
-      sched_feed(3, 1000, 1518);
+      inactive_feed(0);
       wait_cycles(10);
     end
     preempt_active[4] = 0;
     if (tx_in_frame[4][SIDE_PRE]) pre_in_flight++;
+    $display("preempt_inactive_hold: round %0d preemption inactive at cycle %0d, preemptable side %s",
+             k, cycle, tx_in_frame[4][SIDE_PRE] ? "in a frame" : "idle");
     while (cycle < gates.cycle_at(base + 5000 * (k + 1)) + 100) begin
-      sched_feed(3, 1000, 1518);
+      inactive_feed(1);
       wait_cycles(10);
     end
     preempt_active[4] = 1;
@@ -861,6 +918,116 @@ function int shaped_class_of(int id, int egress);
   return cbs_class_of_id.exists(id) ? cbs_class_of_id[id] : -1;
 endfunction
 
+// Shaper with a lower class that cannot be preempted: every class of port 4 is express, so a
+// 1,518-octet lower frame keeps the shaped class waiting while its credit grows. The credit of
+// the shaped class is replayed from the frame starts. Both classes stay backlogged, so the
+// credit grows by the idle slope in every cycle and falls by the cost of each shaped frame at
+// its selection. Every selection must then be the shaped class when its credit is zero or more
+// and the lower class when it is negative, and after a lower frame the shaped class must send
+// as many frames back to back as the credit gained meanwhile allows.
+task test_cbs_blocked();
+  localparam int Port = 4;
+  localparam int Shaped = 3;
+  localparam int Lower = 1;
+  localparam longint Slope = 4_000_000;
+  localparam longint UnitsPerBit = 320_000;
+  localparam int EnableSlack = 8;
+  localparam int Window = 60_000;
+  longint t_enable;
+  longint t_stop;
+  longint tolerance;
+  longint spent;
+  int shaped_frames;
+  int lower_frames;
+  int bursts;
+  int burst_frames;
+  int run;
+  bit after_lower;
+  reset_and_init();
+  setup_switch();
+  record_idle_cells();
+  tx_fifo_octets = 1 << 20;
+  record_starts = 1;
+  measure = 1;
+  reg_write(port_addr(Port, PREG_PREEMPT), 0);
+  raw_set(port_addr(Port, PREG_IDLE_SLOPE + 4 * Shaped), 32'(Slope));
+
+  // Backlog both classes from two ingress ports behind a stalled egress, so the shaped class is
+  // waiting from the cycle the shaper starts
+  tx_stall[Port][SIDE_EXP] = 1;
+  for (int k = 0; k < 300; k++) begin
+    cbs_feed_two(Shaped, Lower);
+    wait_cycles(16);
+  end
+  begin
+    longint t;
+    raw_write(port_addr(Port, PREG_CBS_ENABLE), 32'(1 << Shaped), t);
+    t_enable = t + 1;
+  end
+  tx_stall[Port][SIDE_EXP] = 0;
+  t_stop = t_enable + Window;
+  while (cycle < t_stop + 2000) begin
+    cbs_feed_two(Shaped, Lower);
+    wait_cycles(16);
+  end
+
+  // Replay: credit in cycle s is Slope x (s - t_enable) less the cost of the shaped frames
+  // selected before s, within a few cycles of idle slope for when the enable took effect
+  tolerance = Slope * EnableSlack;
+  spent = 0;
+  shaped_frames = 0;
+  lower_frames = 0;
+  bursts = 0;
+  burst_frames = 0;
+  run = 0;
+  after_lower = 0;
+  foreach (tx_starts[Port][i]) begin
+    bj_tx_start st;
+    longint sel;
+    longint credit;
+    int c;
+    st = tx_starts[Port][i];
+    sel = st.t_start - SELECT_TO_BEAT;
+    c = shaped_class_of(st.id, Port);
+    if (sel < t_enable || sel >= t_stop || st.side != SIDE_EXP) continue;
+    credit = Slope * (sel - t_enable) - spent;
+    if (c == Shaped) begin
+      check(credit >= -tolerance, $sformatf(
+            "shaped frame selected at cycle %0d with credit %0d units", sel, credit));
+      spent += longint'(st.octets + WIRE_OVERHEAD) * 8 * UnitsPerBit;
+      shaped_frames++;
+      if (after_lower) run++;
+    end else if (c == Lower) begin
+      check(credit < tolerance, $sformatf(
+            "lower frame selected at cycle %0d while the waiting shaped class had credit %0d units",
+            sel, credit));
+      lower_frames++;
+      if (run >= 2) begin
+        bursts++;
+        burst_frames += run;
+      end
+      run = 0;
+      after_lower = st.octets >= 1500;
+    end
+  end
+  $display("FIGURE cbs_blocked %0d shaped and %0d lower frames replayed, %0d bursts of %0d shaped frames after a lower frame",
+           shaped_frames, lower_frames, bursts, burst_frames);
+  check(shaped_frames >= 100 && lower_frames >= 20, $sformatf(
+        "only %0d shaped and %0d lower frames in the window", shaped_frames, lower_frames));
+  check(bursts >= 5, $sformatf(
+        "the shaped class sent two or more frames after a long lower frame only %0d times", bursts));
+  raw_set(port_addr(Port, PREG_CBS_ENABLE), 0);
+  finish_traffic();
+endtask
+
+// Shaped frames from port 5 and lower frames of full size from port 6, both sides express
+function void cbs_feed_two(int shaped, int lower);
+  if (cbs_backlog(shaped) < 8 && rx_pending[5][0].size() < 2)
+    cbs_send(5, 0, rnd_range(100, 300), shaped);
+  if (cbs_backlog(lower) < 4 && rx_pending[6][0].size() < 2)
+    cbs_send(6, 0, (rnd() % 2) ? 1518 : rnd_range(64, 1518), lower);
+endfunction
+
 task run_sched_test(string name);
   case (name)
     "gate_accuracy": test_gate_accuracy();
@@ -870,6 +1037,10 @@ task run_sched_test(string name);
     "lag": test_lag();
     "preempt_inactive_hold": test_preempt_inactive_hold();
     "cbs": test_cbs();
+    "cbs_blocked": test_cbs_blocked();
+    "stats_reset": test_stats_reset();
+    "psfp_gate_reset": test_psfp_gate_reset();
+    "psfp_errored": test_psfp_errored();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

@@ -203,7 +203,9 @@ task test_stats_lines();
     reg_read(stats_addr(STATS_GROUP_TX, 1, TXS_OCTETS) + 4, high);
     check(high == 0, "high word of another counter");
     reg_read(stats_addr(STATS_GROUP_RX, 0, RXS_OCTETS) + 4, high);
-    check(high == 0 && low == 32'(stats.rx[0][RXS_OCTETS]), "octet counter halves");
+    check(high == 0 && low == 32'(stats.rx[0][RXS_OCTETS]), $sformatf(
+          "octet counter halves: high %0d low %0d, expected %0d", high, low,
+          stats.rx[0][RXS_OCTETS]));
     reg_read(port_addr(2, PREG_RX_FRAMES), low);
     reg_read(stats_addr(STATS_GROUP_RX, 2, RXS_FRAMES) + 4, high);
     check(high == 0, "high word after a read at the older address");
@@ -453,7 +455,119 @@ task test_egress_ts();
     time_step(round == 1, 48'd2, 32'd400_000_000, 3'b100);
     ts_model_mark();
     wait_quiet();
+    begin
+      int earlier;
+      int later;
+      longint nearest;
+      earlier = 0;
+      later = 0;
+      nearest = -1;
+      foreach (ts_ids[5][k]) begin
+        longint distance;
+        distance = tx_start_cycle[longint'(ts_ids[5][k])*16+5] - ts_switch[ts_switch.size()-1];
+        if (distance < 0) earlier++;
+        else later++;
+        if (distance < 0) distance = -distance;
+        if (nearest < 0 || distance < nearest) nearest = distance;
+      end
+      $display("FIGURE egress_ts_step round %0d: %0d timestamps before the step and %0d after, nearest start %0d cycles from it",
+               round, earlier, later, nearest);
+      check(earlier > 0 && later > 0, $sformatf(
+            "step round %0d: %0d frames started before the step and %0d after, so the step was not crossed",
+            round, earlier, later));
+    end
     ts_drain(5, 6, 0);
   end
   finish_traffic();
+endtask
+
+// Every counter read back to back from the first cycle after a reset that followed traffic on
+// every port, stream filter and stream gate. Each read must be 0 with OKAY, and the whole set
+// again after initialization.
+task test_stats_reset();
+  bj_axil_cmd reads[$];
+  int addrs[$];
+  int nonzero;
+  reset_and_init();
+  setup_switch();
+  record_idle_cells();
+  for (int s = 1; s <= 6; s++) psfp_write(TBL_STREAM_ID, s, sid_da_vid(station_mac(s), 1, s));
+  for (int f = 1; f <= 6; f++) psfp_write(TBL_FILTER, f, filter_word(f == 6 ? 100 : 0, f));
+  sgate_set(5, 0);
+  for (int p = 0; p < NUM_NET_PORTS; p++) begin
+    send(p, p % 2, frame_from("smoke", p, station_mac(fast_peer(p)), p));
+    send(p, 0, frame_from("smoke", p + 8, BROADCAST, p));
+    send(p, 1, frame_len(station_mac(1 + p % 6), p, 64 + 200 * p));
+  end
+  cf_send_errored(station_mac(7));
+  wait_quiet();
+  sb.final_check();
+  check_stats(1, 1);
+
+  // Counters that now hold values, read from the first cycle after reset
+  nonzero = 0;
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    for (int i = 0; i < NUM_RX_STATS; i++) addrs.push_back(stats_addr(STATS_GROUP_RX, p, i));
+    for (int i = 0; i < NUM_TX_STATS; i++) addrs.push_back(stats_addr(STATS_GROUP_TX, p, i));
+    for (int i = 0; i < NUM_CLASS_STATS; i++) addrs.push_back(stats_addr(STATS_GROUP_CLASS, p, i));
+  end
+  for (int i = 0; i < NUM_SWITCH_STATS; i++) addrs.push_back(stats_addr(STATS_GROUP_SWITCH, 0, i));
+  for (int f = 0; f < NUM_FILTERS; f++)
+    for (int i = 0; i < NUM_FILTER_STATS; i++) addrs.push_back(stats_addr(STATS_GROUP_FILTER, f, i));
+  for (int g = 0; g < NUM_SGATES; g++)
+    for (int i = 0; i < NUM_SGATE_STATS; i++) addrs.push_back(stats_addr(STATS_GROUP_SGATE, g, i));
+  foreach (addrs[i]) begin
+    int group;
+    int row;
+    int index;
+    bit high;
+    bit known;
+    void'(model.stats_decode(addrs[i], known, group, row, index, high));
+    if (model.stats_counter(group, row, index, known) != 0) nonzero++;
+  end
+  check(nonzero >= 100, $sformatf("only %0d counters held a value before the reset", nonzero));
+
+  reset_dut();
+  foreach (addrs[i]) begin
+    bj_axil_cmd low;
+    bj_axil_cmd high;
+    low  = new_cmd(0, addrs[i], 32'hDEAD, 0);
+    high = new_cmd(0, addrs[i] + 4, 32'hDEAD, 0);
+    reads.push_back(low);
+    reads.push_back(high);
+    axil_read_q.push_back(low);
+    axil_read_q.push_back(high);
+  end
+  foreach (reads[i]) while (!reads[i].done) @(posedge vif.clk);
+  check(reads[0].t_handshake == release_cycle, $sformatf(
+        "first counter read handshaked at cycle %0d, reset released at %0d", reads[0].t_handshake,
+        release_cycle));
+  foreach (reads[i])
+    check(reads[i].resp == RESP_OKAY && reads[i].data == 0, $sformatf(
+          "counter word 0x%04x read %0d cycles after reset: 0x%08x response %0d",
+          reads[i].addr,
+          reads[i].t_handshake - release_cycle,
+          reads[i].data,
+          reads[i].resp
+          ));
+  $display("FIGURE stats_reset %0d counter words read from the first cycle after reset, the last %0d cycles after it (%0d held a value before)",
+           reads.size(), reads[reads.size()-1].t_handshake - release_cycle, nonzero);
+  wait_init();
+  check_stats(1, 1);
+
+  // The same traffic counts from zero again
+  setup_switch();
+  for (int p = 0; p < NUM_NET_PORTS; p++)
+    send(p, p % 2, frame_from("smoke", p, station_mac(fast_peer(p)), p));
+  wait_quiet();
+  sb.final_check();
+  check_stats(1, 1);
+  finish_traffic();
+endtask
+
+task cf_send_errored(logic [47:0] da);
+  bj_case_file cf;
+  cf = load_cases(case_dir, "errored");
+  for (int i = 0; i < cf.items.size(); i++)
+    send(i % NUM_NET_PORTS, i % 2, frame_from("errored", i, da, i % NUM_NET_PORTS));
 endtask
