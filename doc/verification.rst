@@ -245,18 +245,23 @@ Tests
        the opening, and never a 193-octet frame. With preemption inactive on
        a 10 Gb/s port, express frames start only when no preemptable
        1,518-octet frame is in flight, and only when they fit before the
-       close. Frames of unknown length are not tested because cut-through is
-       not in the design yet
+       close. The test frames go in once the lists run, because until the
+       CCT the admin gates are open and the time to close counts to the CCT,
+       so frames queued earlier may leave at once. Frames of unknown length
+       are not tested because cut-through is not in the design yet
      - Length-aware gating, R4
-     - Fails. Port 1 sends 193-octet frames, which need 101 ns, into 100 ns
-       windows
+     - Passes. 40 exact-fit starts, none of the 3 over-long frames, 11
+       express starts beside preemptable frames with preemption inactive
    * - ``preempt_inactive_hold``
      - Preemption goes inactive after each scheduled hold rises with a
-       preemptable frame in flight. No express frame is selected beside it,
-       and none starts without room before its close
+       preemptable frame in flight. Up to the rise only 1,518-octet
+       preemptable frames go to the port, so the hold cuts one in every
+       cycle, and express frames come only while preemption is inactive. No
+       express frame is selected beside the preemptable one, and none starts
+       without room before its close
      - Preemption inactive, Hold and release
-     - Fails. Preemption never goes inactive with a preemptable frame in
-       flight in this run, so the case does not arise
+     - Passes. 12 of 12 switches with a preemptable frame in flight, 80
+       express starts checked
    * - ``cbs``
      - A class shaped at 2 Gb/s on a 10 Gb/s port, backlogged beside a lower
        class. The wire bits of its frames selected in 64,000 cycles must be
@@ -364,13 +369,36 @@ Failures
 
 The whole suite was run on the merged design with the transmit MAC model
 treating a gap in mid-frame as an error, the receive FIFOs sized by speed and
-the 42-cycle bound on ``tready``. Five scheduled-traffic tests fail, each
-with its reason in ``dv/tests/known_failures.txt``. Three of them see a frame
-start too early for the model (in the cycle its gate opens, or with less time
-to close than length-aware gating needs). We have not yet traced whether the
-engine's time to close, the selection or the model's selection latency is at
-fault. ``stats_lines`` fails on the low word of one octet counter, also not
-traced yet.
+the 42-cycle bound on ``tready``. Both MAC models already did what the
+specification asks: the transmit model counts a wire that runs dry in the
+middle of a frame as an error in every test (only the ``UNDERRUN_COUNT``
+plusarg turns it into a figure, and no test uses it), and the receive model
+sizes its FIFO at 512 octets at 25 Gb/s and 256 octets below, with an
+overflow ending the test from 64 cycles after ``INIT_DONE``.
+
+Four of the earlier failures were in the tests, not in the design:
+
+* ``gate_accuracy`` and ``release_cancels_hold`` took a preemptable frame
+  kept back by a hold for one selected at the gate opening. Hold falls in
+  the cycle the class opens in both lists, so the frame selected just before
+  the hold rose starts exactly at the opening, as "Gates and hold" says. The
+  start checks now recognise such a frame and check it on its own rule.
+* ``lag`` queued its frames before the CCT, while the admin gates were open
+  and the time to close counted to the CCT, so the 193-octet frames left
+  legitimately before the lists ran.
+* ``stats_lines`` compared port 0's ``RX_OCTETS`` after an oversize frame,
+  which the model left unknown. The specification fixes its stored length at
+  9,216 octets, so the model now counts that.
+* ``preempt_inactive_hold`` never had a preemptable frame in flight when
+  preemption went inactive, because express traffic filled the port. It now
+  sends only preemptable frames up to each hold.
+
+Two scheduled-traffic tests still fail, each with its reason in
+``dv/tests/known_failures.txt``. In ``time_step_lists`` an express frame is
+selected 4 cycles before the first CCT with 22 ns to close, because the
+design's time to close ignores the pending list while no list runs. In
+``gate_accuracy`` one first start on the 256-entry list of port 2 comes a
+cycle late.
 
 Two weak points of the gate model and the shaper test were found by reading
 them against the specification and are not fixed yet:
@@ -429,7 +457,8 @@ timestamps were run on the merged design:
      - Pass. Committed and excess meter rates within their windows
        (34,000 octets against 34,237, 51,000 against 52,155)
    * - ``stats_lines``
-     - Fails on the 64-bit snapshot step (see "Failures")
+     - Pass. The octet counters count an oversize frame with the 9,216
+       octets stored, as the model now predicts
    * - ``irq``, ``egress_ts``, ``regs``
      - Pass
 

@@ -1041,6 +1041,7 @@ task run_sched_test(string name);
     "stats_reset": test_stats_reset();
     "psfp_gate_reset": test_psfp_gate_reset();
     "psfp_errored": test_psfp_errored();
+    "table_reads": test_table_reads();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask

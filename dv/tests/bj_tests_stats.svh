@@ -571,3 +571,99 @@ task cf_send_errored(logic [47:0] da);
   for (int i = 0; i < cf.items.size(); i++)
     send(i % NUM_NET_PORTS, i % 2, frame_from("errored", i, da, i % NUM_NET_PORTS));
 endtask
+
+// Header lookups beside table reads. The same single frames cross an idle switch twice, once
+// alone and once while VLAN, multicast group and stream filter entries are read back to back.
+// Lookups are never paused by table commands, so the worst latency from the last ingress beat
+// to the first egress beat must not grow, and every read must return the model's entry.
+task latency_run(int frames, ref longint latency[$]);
+  for (int k = 0; k < frames; k++) begin
+    bj_frame f;
+    longint key;
+    int p;
+    p = k % NUM_FAST_PORTS;
+    f = frame_from("tput_64", k % 4, station_mac(fast_peer(p)), p);
+    key = longint'(f.id) * 16 + fast_peer(p);
+    send(p, k % 2, f);
+    while (!tx_start_cycle.exists(key)) @(posedge vif.clk);
+    check(rx_last_beat.exists(f.id), $sformatf("no last ingress beat of frame %0d", f.id));
+    latency.push_back(tx_start_cycle[key] - rx_last_beat[f.id]);
+    wait_cycles(20 + k % 7);
+  end
+endtask
+
+task table_read_once(int target, int index);
+  logic [31:0] value;
+  logic [95:0] result;
+  logic [95:0] expected;
+  reg_write(REG_TBL_INDEX, index);
+  reg_write(REG_TBL_CMD, {26'b0, 2'(TBL_OP_READ), 1'b0, 3'(target)});
+  for (int n = 0;; n++) begin
+    reg_read(REG_TBL_CMD, value);
+    if (!value[8]) break;
+    check(n < 2000, "table read stays BUSY");
+  end
+  expected = model.tbl_rdata;
+  for (int k = 0; k < 3; k++) begin
+    reg_read(REG_TBL_RDATA + 4 * k, value);
+    result[32*k+:32] = value;
+  end
+  check(!value[9] && result == expected, $sformatf(
+        "table read target %0d index %0d: 0x%024x, expected 0x%024x", target, index, result,
+        expected));
+endtask
+
+task test_table_reads();
+  localparam int Frames = 200;
+  longint alone[$];
+  longint beside[$];
+  longint worst_alone;
+  longint worst_beside;
+  longint sum_alone;
+  longint sum_beside;
+  int reads;
+  bit done;
+  reset_and_init();
+  setup_switch();
+  record_idle_cells();
+  for (int g = 1; g < 8; g++) mcast_set(g, 9'(g * 37));
+  for (int s = 1; s <= 4; s++) psfp_write(TBL_FILTER, s, filter_word(1000 + s, s));
+  measure = 1;
+
+  latency_run(Frames, alone);
+  done = 0;
+  reads = 0;
+  fork
+    begin
+      latency_run(Frames, beside);
+      done = 1;
+    end
+    while (!done) begin
+      case (reads % 3)
+        0: table_read_once(TBL_VLAN, reads % 5);
+        1: table_read_once(TBL_MCAST, reads % 8);
+        default: table_read_once(TBL_FILTER, reads % 6);
+      endcase
+      reads++;
+    end
+  join
+  measure = 0;
+
+  worst_alone = 0;
+  worst_beside = 0;
+  sum_alone = 0;
+  sum_beside = 0;
+  foreach (alone[i]) begin
+    sum_alone += alone[i];
+    sum_beside += beside[i];
+    if (alone[i] > worst_alone) worst_alone = alone[i];
+    if (beside[i] > worst_beside) worst_beside = beside[i];
+  end
+  $display("FIGURE table_reads %0d table reads beside %0d frames, worst latency %0d cycles alone (sum %0d), %0d beside the reads (sum %0d)",
+           reads, Frames, worst_alone, sum_alone, worst_beside, sum_beside);
+  check(reads >= 100, $sformatf("only %0d table reads ran beside the frames", reads));
+  check(worst_beside <= worst_alone, $sformatf(
+        "frames took up to %0d cycles (sum %0d) beside table reads and %0d (sum %0d) alone",
+        worst_beside, sum_beside, worst_alone, sum_alone));
+  finish_traffic();
+endtask

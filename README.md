@@ -90,13 +90,14 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Express delay, eligible to first beat | 8 cycles | 4 cycles worst over 240 frames | `express_delay` |
 | Express blocking on the modeled wire | | 35 cycles worst | `preempt_suspend` |
 | Shaped rate, 2 Gb/s idle slope on a 10 Gb/s port, 64,000 cycles | within the idle slope | 400,088 bits against 400,000 (100.022 %) | `cbs` |
+| Shaped class beside a lower class that can't be preempted | every selection follows the credit | 632 selections as the replayed credit gives, 79 bursts after a lower frame | `cbs_blocked` |
 | Transmit underruns under broadcast and multicast storms | none | 0 | `storm` |
 | MAC receive FIFO peak under storms | 512 octets at 25 Gb/s | 57 octets | `storm` |
 | Initialization after reset | 16,384 cycles | 4,096 cycles | `regs` |
 | First register access after reset | first cycle | handshake in the first cycle | `regs`, `reset_traffic` |
 | Statistics counter read | 8 cycles | 6 cycles | `stats_lines` |
 | Cut-through latency | 64 cycles | not built | |
-| Gate accuracy | first cycle at or after the time | 101 hold edges and 43 first starts exact across swaps (`gate_swap_past`); the full check fails (see known issues) | `gate_accuracy` |
+| Gate accuracy | first cycle at or after the time | 101 hold edges and 43 first starts exact across swaps (`gate_swap_past`); 156 openings exact on ports 0 and 1, one start a cycle late on the 256-entry list (see known issues) | `gate_accuracy` |
 
 The throughput window is 200,000 cycles after warm-up, with every egress
 behind a standing queue so that store-and-forward latency does not show as
@@ -138,8 +139,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   meter commits at least 14 frames in 16 cycles, because commit leaves a gap
   when a frame would follow one of the same meter across a refill tick.
 - Two planted faults of stream filtering survive and are waived with their
-  reasons in `dv/mutants/waivers.txt`. One of them shows that no test checks
-  a stream gate's octet limit right after reset.
+  reasons in `dv/mutants/waivers.txt`. One of them showed that no test
+  checked a stream gate's octet limit right after reset. `psfp_gate_reset`
+  now does, but the fault has not been run against it yet.
 - Reads of the stream filter and stream gate counters have no upper bound
   while a filtering outcome arrives in every cycle.
 - Time to close can read low during a stretched last cycle (cycle time
