@@ -355,6 +355,35 @@ Tests
        with at least one of them starting before each step and one after
      - Egress timestamps
      - See "Failures"
+   * - ``stats_reset``
+     - Traffic on every port, stream filter and stream gate, then a reset and
+       every counter of every group read back to back from the first cycle
+       after the reset (both words, through initialization), each read 0
+       with OKAY. Then all counters again after initialization, and the same
+       traffic counted from zero
+     - Statistics
+     - Passes. 3,930 counter words read from the first cycle after reset, the
+       last 27,503 cycles after it, with 171 counters holding a value before
+   * - ``psfp_errored``
+     - Every frame of the errored set, one at a time, on a filtered stream,
+       with the filter counters compared after each frame. A frame that
+       reaches filtering counts in ``MATCHING`` only, and one dropped at
+       receive counts nowhere
+     - Per-stream filtering and policing
+     - Fails. A 17-octet untagged runt counts in ``MATCHING``, while the model
+       identifies no stream in a frame under 18 octets. An untagged frame's
+       tuple needs only octets 0 to 13, so the model is the suspect
+   * - ``table_reads``
+     - The same 200 single 64-octet frames cross an idle switch twice, alone
+       and while VLAN, multicast group and stream filter entries are read back
+       to back (each read compared with the model). The worst latency from
+       the last ingress beat to the first egress beat must not grow beside
+       the reads. A pause shorter than the latency spread of the frames alone
+       (about 4 cycles) can go unseen
+     - Forwarding, table commands
+     - Fails. Worst latency 32 cycles beside 617 reads against 31 alone (6,228
+       cycles against 6,200 in all), because table reads still pause header
+       lookups in this design
    * - ``psfp_gate_reset``
      - Every stream gate's ``GATE_OCTETS`` read right after reset and
        initialization, then octet limits of exactly one frame on six gates
