@@ -427,7 +427,9 @@ Two scheduled-traffic tests still fail, each with its reason in
 selected 4 cycles before the first CCT with 22 ns to close, because the
 design's time to close ignores the pending list while no list runs. In
 ``gate_accuracy`` one first start on the 256-entry list of port 2 comes a
-cycle late.
+cycle late. Of the new tests, ``psfp_errored`` fails on a question of the
+model (a 17-octet untagged runt identified by the design and not by the
+model), and ``table_reads`` fails because table reads still pause lookups.
 
 Two weak points of the gate model and the shaper test were found by reading
 them against the specification and are not fixed yet:
