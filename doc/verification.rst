@@ -208,10 +208,13 @@ Tests
        every cycle. Every frame start must follow a selection in an open
        cycle of its class, and after each opening of a class with frames
        waiting and an idle side, the first start comes exactly 4 cycles
-       (preemptable) or 7 cycles (express, length-aware gating) later
+       (preemptable) or 7 cycles (express, length-aware gating) later. A
+       preemptable frame kept back by a hold must start in the cycle the
+       hold falls, and some cycle of the 4 before the hold rose must have
+       been able to select it
      - Scheduled traffic, Transmission
-     - Fails. A class 2 frame of port 1 starts in the cycle its gate opens,
-       4 cycles before the earliest start the model allows
+     - Fails. Ports 0 and 1 are exact at all 156 openings checked. On the
+       256-entry list of port 2 one first start comes a cycle late
    * - ``gate_swap_past``
      - Admin lists swapped mid-cycle with base times in the past. The CCT
        must be the base rolled forward to the first cycle start after the
@@ -234,26 +237,31 @@ Tests
        hold high, the same list with a 100 ns advance drops it, and a swap
        onto a list whose entry 0 is a short release keeps hold high
      - Hold and release, R5
-     - Fails. A class 2 frame of port 2 starts in the cycle its gate opens,
-       4 cycles before the earliest start the model allows
+     - Passes. 85 hold edges, 94 first starts exact, 667 starts within
+       their gates
    * - ``lag``
      - With the time line on a 25 ns grid, a 100 ns express window at
        25 Gb/s must take one 192-octet frame (68 ns plus 32) in each cycle at
        the opening, and never a 193-octet frame. With preemption inactive on
        a 10 Gb/s port, express frames start only when no preemptable
        1,518-octet frame is in flight, and only when they fit before the
-       close. Frames of unknown length are not tested because cut-through is
-       not in the design yet
+       close. The test frames go in once the lists run, because until the
+       CCT the admin gates are open and the time to close counts to the CCT,
+       so frames queued earlier may leave at once. Frames of unknown length
+       are not tested because cut-through is not in the design yet
      - Length-aware gating, R4
-     - Fails. Port 1 sends 193-octet frames, which need 101 ns, into 100 ns
-       windows
+     - Passes. 40 exact-fit starts, none of the 3 over-long frames, 11
+       express starts beside preemptable frames with preemption inactive
    * - ``preempt_inactive_hold``
      - Preemption goes inactive after each scheduled hold rises with a
-       preemptable frame in flight. No express frame is selected beside it,
-       and none starts without room before its close
+       preemptable frame in flight. Up to the rise only 1,518-octet
+       preemptable frames go to the port, so the hold cuts one in every
+       cycle, and express frames come only while preemption is inactive. No
+       express frame is selected beside the preemptable one, and none starts
+       without room before its close
      - Preemption inactive, Hold and release
-     - Fails. Preemption never goes inactive with a preemptable frame in
-       flight in this run, so the case does not arise
+     - Passes. 12 of 12 switches with a preemptable frame in flight, 80
+       express starts checked
    * - ``cbs``
      - A class shaped at 2 Gb/s on a 10 Gb/s port, backlogged beside a lower
        class. The wire bits of its frames selected in 64,000 cycles must be
@@ -262,6 +270,19 @@ Tests
        its last ingress beat to its first egress beat
      - Credit-based shaper
      - Passes. 400,088 bits against 400,000 (100.022 %)
+   * - ``cbs_blocked``
+     - A class shaped at 4 Gb/s on a 10 Gb/s port where every class is
+       express, beside a lower class of mostly 1,518-octet frames that cannot
+       be preempted, both backlogged behind a stalled egress when the shaper
+       starts. The credit is replayed from the frame starts (idle slope in
+       every cycle, the frame's cost at its selection). Every selection must
+       be the shaped class when its credit is zero or more and the lower
+       class when it is negative, within 8 cycles of idle slope for when the
+       enable takes effect, and the shaped class must send two or more frames
+       after a long lower frame at least 5 times
+     - Credit-based shaper
+     - Passes. 431 shaped and 201 lower frames replayed, 79 bursts of 212
+       shaped frames after a lower frame
 
    * - ``learn``
      - Unknown destinations flood until their stations send, a learned
@@ -330,22 +351,85 @@ Tests
      - Timestamped host frames to every port among other traffic, each
        timestamp equal to the time model in the cycle the first beat was
        offered, a FIFO of one port overflowing with ``OVERFLOW`` and its
-       interrupt, and steps forward and back while timestamped frames leave
+       interrupt, and steps forward and back while timestamped frames leave,
+       with at least one of them starting before each step and one after
      - Egress timestamps
      - See "Failures"
+   * - ``stats_reset``
+     - Traffic on every port, stream filter and stream gate, then a reset and
+       every counter of every group read back to back from the first cycle
+       after the reset (both words, through initialization), each read 0
+       with OKAY. Then all counters again after initialization, and the same
+       traffic counted from zero
+     - Statistics
+     - Passes. 3,930 counter words read from the first cycle after reset, the
+       last 27,503 cycles after it, with 171 counters holding a value before
+   * - ``psfp_errored``
+     - Every frame of the errored set, one at a time, on a filtered stream,
+       with the filter counters compared after each frame. A frame that
+       reaches filtering counts in ``MATCHING`` only, and one dropped at
+       receive counts nowhere
+     - Per-stream filtering and policing
+     - Fails. A 17-octet untagged runt counts in ``MATCHING``, while the model
+       identifies no stream in a frame under 18 octets. An untagged frame's
+       tuple needs only octets 0 to 13, so the model is the suspect
+   * - ``table_reads``
+     - The same 200 single 64-octet frames cross an idle switch twice, alone
+       and while VLAN, multicast group and stream filter entries are read back
+       to back (each read compared with the model). The worst latency from
+       the last ingress beat to the first egress beat must not grow beside
+       the reads. A pause shorter than the latency spread of the frames alone
+       (about 4 cycles) can go unseen
+     - Forwarding, table commands
+     - Fails. Worst latency 32 cycles beside 617 reads against 31 alone (6,228
+       cycles against 6,200 in all), because table reads still pause header
+       lookups in this design
+   * - ``psfp_gate_reset``
+     - Every stream gate's ``GATE_OCTETS`` read right after reset and
+       initialization, then octet limits of exactly one frame on six gates
+       (with and without the closure): that frame passes and a 64-octet
+       frame after it is dropped, with ``GATE_OCTETS``, ``GATE_STATUS`` and
+       the filter and gate counters compared with the model
+     - Per-stream filtering and policing
+     - Passes
 
 Failures
 --------
 
 The whole suite was run on the merged design with the transmit MAC model
 treating a gap in mid-frame as an error, the receive FIFOs sized by speed and
-the 42-cycle bound on ``tready``. Five scheduled-traffic tests fail, each
-with its reason in ``dv/tests/known_failures.txt``. Three of them see a frame
-start too early for the model (in the cycle its gate opens, or with less time
-to close than length-aware gating needs). We have not yet traced whether the
-engine's time to close, the selection or the model's selection latency is at
-fault. ``stats_lines`` fails on the low word of one octet counter, also not
-traced yet.
+the 42-cycle bound on ``tready``. Both MAC models already did what the
+specification asks: the transmit model counts a wire that runs dry in the
+middle of a frame as an error in every test (only the ``UNDERRUN_COUNT``
+plusarg turns it into a figure, and no test uses it), and the receive model
+sizes its FIFO at 512 octets at 25 Gb/s and 256 octets below, with an
+overflow ending the test from 64 cycles after ``INIT_DONE``.
+
+Four of the earlier failures were in the tests, not in the design:
+
+* ``gate_accuracy`` and ``release_cancels_hold`` took a preemptable frame
+  kept back by a hold for one selected at the gate opening. Hold falls in
+  the cycle the class opens in both lists, so the frame selected just before
+  the hold rose starts exactly at the opening, as "Gates and hold" says. The
+  start checks now recognise such a frame and check it on its own rule.
+* ``lag`` queued its frames before the CCT, while the admin gates were open
+  and the time to close counted to the CCT, so the 193-octet frames left
+  legitimately before the lists ran.
+* ``stats_lines`` compared port 0's ``RX_OCTETS`` after an oversize frame,
+  which the model left unknown. The specification fixes its stored length at
+  9,216 octets, so the model now counts that.
+* ``preempt_inactive_hold`` never had a preemptable frame in flight when
+  preemption went inactive, because express traffic filled the port. It now
+  sends only preemptable frames up to each hold.
+
+Two scheduled-traffic tests still fail, each with its reason in
+``dv/tests/known_failures.txt``. In ``time_step_lists`` an express frame is
+selected 4 cycles before the first CCT with 22 ns to close, because the
+design's time to close ignores the pending list while no list runs. In
+``gate_accuracy`` one first start on the 256-entry list of port 2 comes a
+cycle late. Of the new tests, ``psfp_errored`` fails on a question of the
+model (a 17-octet untagged runt identified by the design and not by the
+model), and ``table_reads`` fails because table reads still pause lookups.
 
 Two weak points of the gate model and the shaper test were found by reading
 them against the specification and are not fixed yet:
@@ -404,7 +488,8 @@ timestamps were run on the merged design:
      - Pass. Committed and excess meter rates within their windows
        (34,000 octets against 34,237, 51,000 against 52,155)
    * - ``stats_lines``
-     - Fails on the 64-bit snapshot step (see "Failures")
+     - Pass. The octet counters count an oversize frame with the 9,216
+       octets stored, as the model now predicts
    * - ``irq``, ``egress_ts``, ``regs``
      - Pass
 
