@@ -156,8 +156,9 @@ frame is not counted.
 
 ``tready`` is low only before ``INIT_DONE`` and for short waits: a cell write
 waiting for its bank (at most 41 cycles, which holds ``tready`` low for at
-most 42), a pre-allocated cell (at most 27 cycles) and a place in the
-context's header FIFO. The header wait is bounded for express contexts only,
+most 42), a pre-allocated cell (at most 27 cycles), a place in the
+context's header FIFO and, with cut-through enabled, the last cell write of
+the frame before (at most 44 cycles, see "Cut-through"). The header wait is bounded for express contexts only,
 and a preemptable context waits while express headers are served (see
 ``doc/rx_adapter.rst``). A MAC that keeps receiving while ``tready`` is low
 must buffer 42 cycles of its line rate, and a receive FIFO of the following
@@ -981,11 +982,248 @@ above and the express side is idle, and stays high until the frame's first
 beat is offered. The first beat is offered within 8 cycles of the first cycle
 of eligibility, whatever the preemptable side is doing.
 
+Cut-through
+-----------
+
+A frame that arrives on the express context of a network port can be sent
+before it has been received in full. Commit decides this when the frame's
+forwarding result arrives, enqueues every copy with length zero right away,
+and claims the express side of every egress port it uses. The transmit side
+then reads the frame while it is still being written, taking recent beats from
+a small ring in the receive context and older ones from the banks. Every
+other frame is stored and forwarded as before.
+
+Decision
+~~~~~~~~
+
+A forwarding result that reaches commit in cycle ``t`` is registered, and the
+decision is made in cycle ``t + 1``. The frame cuts through when all of these
+hold in that cycle, with ``i`` its ingress port, ``c`` its queue class and
+``e`` any port of its destination set:
+
+* it was received on side 0 (express) of a network port, and ``e`` is a
+  network port (a copy to port 8 makes the whole frame store and forward),
+* the result has no drop cause and a destination set that is not empty,
+* ``PORT_CTRL.CT_ENABLE`` is set on ``i`` and on every ``e``,
+* ``PORT_PREEMPT[c]`` is clear on every ``e`` (the class is express there),
+* the result asks for no flow meter (``meter_en`` clear, see "Flow meters"),
+* no earlier frame of the context awaits commit, which means commit's own
+  pending count of the context (``pending_o``) is 0,
+* ``PORT_CTRL.SPEED`` of every ``e`` is no higher than that of ``i``,
+* the express side of every ``e`` is idle, which means its ``ct_idle`` bit
+  from the transmit port is set and commit has enqueued no copy to ``e``
+  in the last 16 cycles,
+* the gate of class ``c`` at every ``e`` stays open long enough for a
+  9,216-octet frame: ``W + 128 <= ttc[c]``, with ``W`` the wire time of
+  "Length-aware gating" for ``L'`` = 9,216 and ``ttc[c]`` as presented to
+  commit in cycle ``t``,
+* the queue manager is ready for an enqueue (``enq_ready``) and no stored
+  frame's enqueue is waiting on it from an earlier cycle.
+
+The wire times are fixed per speed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Egress speed
+     - ``W`` for 9,216 octets
+     - ``ttc[c]`` needed
+   * - 1 Gb/s
+     - 73,888 ns
+     - 74,016 ns
+   * - 2.5 Gb/s
+     - 29,556 ns
+     - 29,684 ns
+   * - 10 Gb/s
+     - 7,389 ns
+     - 7,517 ns
+   * - 25 Gb/s
+     - 2,956 ns
+     - 3,084 ns
+
+The 128 ns (41 cycles) cover the time from the decision to the transmit
+side's own length check of the copy, whose descriptor length of 0 counts as
+9,216 octets. A frame that fails any condition is stored and forwarded in
+the usual way, and no condition is looked at again later.
+
+The 16-cycle guard covers what ``ct_idle`` can't see yet: a copy enqueued
+just before, which reaches the head of its queue two cycles after the
+handshake (up to nine cycles later for the last copy of a broadcast) and is
+seen in the registered idle bit one cycle after that.
+
+The pending count of the context is also what keeps a cut-through frame
+behind every earlier frame of its context (see "Ordering"). An earlier frame
+is either still in commit, which fails the pending condition, or in a queue
+or staged at the egress, which fails the idle condition.
+
+Enqueue and claims
+~~~~~~~~~~~~~~~~~~
+
+A frame that cuts through is offered to the queue manager in the decision
+cycle, ahead of any stored frame, and the handshake happens in that cycle.
+The descriptor carries ``cut`` = 1, ``len`` = 0, ``cells`` = 0, ``head`` the
+frame's head cell (from the header record), ``second`` 0, and the other
+fields as for a stored frame. The usual queue thresholds apply, with 0 cells.
+
+In the next cycle, together with the queue manager's answer, commit pulses
+``ct_claim[e]`` (``bj_ct_claim_t``) for every port ``e`` whose copy was
+accepted. The claim carries the ingress port, the frame's tag and the frame's
+``max_sdu`` (0 for no limit). A refused copy is never claimed. From the
+claim until the last beat of the claimed frame has left, the port's express
+side starts no other frame, and it selects the claimed frame as soon as that
+frame reaches the head of its queue. Commit counts a port as busy from the
+decision cycle on (through the 16-cycle guard), so two frames never cut
+through to one port together, and a stored frame can't start on a claimed
+side because the side was idle with empty queues at the decision. Copies of
+a multicast or broadcast frame cut through together, each port claimed.
+
+``ct_idle[e]`` from transmit port ``e`` is set while the port's express side
+has no frame in flight or staged, all the queues of its express classes are
+empty, and no claim is outstanding. It is registered on the transmit side.
+
+Progress record and ring
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The express context of each network port drives a progress record
+(``bj_ct_prog_t``) in every cycle, for the last frame it started to store:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``active``
+     - Set from the frame's first beat until its last cell has been written
+   * - ``tag``
+     - The frame's tag, as in its header record. Kept while ``active`` is
+       clear, until the next frame starts
+   * - ``beats``
+     - Beats of the frame stored so far
+   * - ``cells``
+     - Cells of the frame whose bank write has been granted
+   * - ``done``
+     - The frame has ended and ``beats`` and ``err`` are final
+   * - ``err``
+     - With ``done``, the frame must leave stomped
+   * - ``ring``
+     - The last ``CT_RING_BEATS`` beats, each with the cell it is written to
+
+Beat ``n`` of the frame (from 0) sits in ring slot ``n mod CT_RING_BEATS``
+while ``beats - CT_RING_BEATS <= n < beats``. Cell ``k`` holds beats ``4k``
+to ``4k + 3``. The record is registered, so a beat accepted in cycle ``u``
+shows in ``beats`` and the ring in cycle ``u + 1``, and a cell write granted
+in cycle ``u`` shows in ``cells`` in cycle ``u + 1``. A read of a cell
+requested from the cycle it shows in ``cells`` is ordered after its write.
+Every beat of the frame is at all times either in the ring or in a cell
+counted in ``cells``, because a context holds at most two unwritten cells.
+
+A frame that is dropped at its first beat leaves the record alone. A
+transmit side whose claimed frame's tag is not the record's tag, or whose
+frame's tag is the record's with ``active`` clear, finds the frame wholly
+written and reads the rest of it from the banks. While ``CT_ENABLE`` of the
+port is set, the express context accepts a frame's first beat only once the
+last cell of the frame before has been written, so the record never moves on
+while a frame still has beats outside the banks. This wait adds to the
+``tready`` waits of "Stream format": the last cell is written at most 44
+cycles after the frame's last beat (three cycles of FCS check and up to 41 of
+bank wait), which the 512-octet receive FIFO of a 25 Gb/s MAC covers.
+
+``done`` is set once the frame's error outcome is known. For a frame that
+ends normally this is two cycles after its last beat, when the FCS check is
+done, and ``err`` then is set for ``tuser``, a runt or an FCS error. A frame
+cut short as oversize or because the buffer ran out gets ``done`` and
+``err`` in the cycle after the cut, and its beats after the cut are not
+counted. With ``done`` set, the frame's last beat is beat ``beats - 1``,
+whether or not that beat has ``last`` set in the ring. A runt that cut
+through ends at its head cell, which is always written flagged last and in
+error. The next frame of the context starts in a cell of its own.
+
+Ring depth
+~~~~~~~~~~
+
+``CT_RING_BEATS`` is 64. A reader takes a beat from the ring while it is
+there, and starts the bank read of a cell as soon as the cell shows in
+``cells``. The ring has to keep every beat until that read has come back.
+The worst case is the first beat of a cell whose write was granted late, in
+cycle ``u``. By then at most seven later beats have arrived, because the
+context fills only one more cell while a write waits. After the wait the MAC
+empties its receive FIFO at one beat per cycle, so beat ``n + R`` (with ``R``
+the ring depth) is accepted in cycle ``u + R - 7`` at the earliest and shows
+in the record in ``u + R - 6``, which is when beat ``n`` leaves the ring. The
+bank read can be requested in ``u + 2`` (one register on each side), waits
+up to 35 cycles for its grant and returns 3 cycles later, in ``u + 40``. So
+``R`` must be at least 47, and 64 leaves 17 cycles for the reader's own
+pipeline. With an eight-beat ring, a reader at 25 Gb/s that trails the writer
+by more than eight beats (13 cycles) would depend on every bank read coming
+back in time, and a 35-cycle read wait would leave a gap in the frame.
+
+Freeing
+~~~~~~~
+
+Every cell a cut-through copy finishes, whether its beats came from the ring
+or from the banks, gets the normal read request to the buffer manager, with
+the copy's ``fanout``. It is issued only once the cell shows in ``cells`` of
+the record, or the frame is wholly written. The read count update then comes
+after the cell's write, so a cell sent wholly from the ring is freed when its
+last copy has finished it. The transmit side reads up to the cell flagged
+last.
+
+The frame's end record still goes through commit in order with the other
+frames of its context. For a cut-through frame commit enqueues nothing at
+that point. It requests source learning when the frame is good and at least
+one copy was accepted, discards the frame's cells when every copy was
+refused, and retires the frame. A frame that turns out bad after its copies
+were enqueued is not discarded, because its copies read and free every cell.
+
+Commit counts a cut-through frame once, with the queue manager's answer to
+its enqueue: ``COMMIT_COUNT[0]`` when at least one copy was accepted,
+``COMMIT_COUNT[QUEUE]`` when none was. Its end record adds no count, so a
+cut-through frame that ends in error is counted in ``RX_ERR_*`` at receive
+and as enqueued at commit.
+
+Latency
+~~~~~~~
+
+The cut-through latency is counted from the handshake of a frame's first
+beat at the ingress to the cycle the first beat of its copy is offered at the
+egress. The target is 64 cycles at every allowed speed pair (25 to 25, 25 to
+10, 10 to 10, 2.5 to 2.5, 1 to 1 Gb/s and every pair with a slower egress),
+with other traffic present. The header can only go out with the second beat,
+which at the ingress line rate comes this much later than the first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ingress speed
+     - Second beat after the first
+   * - 25 Gb/s
+     - 1.6 cycles
+   * - 10 Gb/s
+     - 4.1 cycles
+   * - 2.5 Gb/s
+     - 16.4 cycles
+   * - 1 Gb/s
+     - 41 cycles
+
+From the second beat, the header takes one cycle into its FIFO and the
+forwarding latency of 8 cycles to its result, commit decides one cycle later
+and claims one cycle after that. The remainder of the 64 cycles is the
+transmit side's, which at 1 Gb/s ingress is about 12 cycles.
+
+Changing CT_ENABLE
+~~~~~~~~~~~~~~~~~~
+
+``CT_ENABLE`` of an ingress port should be set only while the port receives
+no frame. A frame whose first beat came before the bit was set, and whose
+result comes after, could cut through without the first-beat wait above.
+Clearing the bit, or changing it on an egress port, is safe at any time and
+applies to the decisions that follow.
+
 Ordering
 --------
 
 Frames of one class from one receive context leave each egress port in the
-order they arrived. Every frame leaves each egress port at most once. The
+order they arrived. This holds for cut-through frames as well. Every frame leaves each egress port at most once. The
 order between frames from different receive contexts, or of different
 classes, is free.
 
@@ -2099,20 +2337,8 @@ Limits
 Rules for features not yet built
 --------------------------------
 
-Cut-through and the gate engine are not in the RTL yet.
-Their rules are fixed here so that the units built now leave room for them,
-and each has a case in the test plan.
+The rule below for the gate engine has its case in the test plan.
 
-* A cut-through copy is read from the ingress context's beat ring or from the
-  banks. Either way, when its reader finishes a cell it issues the normal read
-  count update in that cell's bank slot, ordered after the cell's write, so a
-  cell sent wholly from the ring is still freed.
-* Once its header is sent, a frame always writes its head cell, flagged last
-  and in error when the frame is a runt. A runt that cut through therefore ends
-  at that cell and leaves with ``tuser`` set and an inverted FCS, and the next
-  frame of the context starts in a cell of its own.
-* A cut-through decision claims the egress sides it uses in the same cycle, and
-  later decisions and selection see the claim.
 * A release, from a Set-And-Release entry or from the hold state loaded at a
   list swap, is ignored when the advance walker has already passed a later
   Set-And-Hold entry, so the hold for the next window stays asserted.

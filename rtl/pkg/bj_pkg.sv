@@ -127,7 +127,7 @@ package bj_pkg;
   localparam int POLICE_LAT = 8;
 
   // Cut-through
-  localparam int CT_RING_BEATS = 8;
+  localparam int CT_RING_BEATS = 64;
   localparam int CT_RING_W = $clog2(CT_RING_BEATS);
   localparam int BEAT_IDX_W = 10;
 
