@@ -31,8 +31,11 @@ module bj_rx_adapter
     output logic           [NUM_SIDES-1:0]                  end_valid_o,
     output bj_end_t        [NUM_SIDES-1:0]                  end_o,
     input  logic           [NUM_SIDES-1:0]                  retire_i,
-    output bj_rx_stat_t    [NUM_SIDES-1:0]                  stat_o
+    output bj_rx_stat_t    [NUM_SIDES-1:0]                  stat_o,
+    output bj_ct_prog_t                                     ct_prog_o
 );
+
+  bj_ct_prog_t [NUM_SIDES-1:0] ct_prog;
 
   for (genvar side = 0; side < NUM_SIDES; side++) begin : g_side
     bj_rx_context #(
@@ -62,9 +65,16 @@ module bj_rx_adapter
         .end_valid_o  (end_valid_o[side]),
         .end_o        (end_o[side]),
         .retire_i     (retire_i[side]),
-        .stat_o       (stat_o[side])
+        .stat_o       (stat_o[side]),
+        .ct_prog_o    (ct_prog[side])
     );
   end
+
+  // Only the express context of a network port follows its frames
+  assign ct_prog_o = ct_prog[SIDE_EXP];
+
+  logic unused_ct_prog;
+  assign unused_ct_prog = ^ct_prog[SIDE_PRE];
 
   `BJ_ASSERT_KNOWN(RxReadyKnown, rx_ready_o)
   `BJ_ASSERT_KNOWN(EndValidKnown, end_valid_o)

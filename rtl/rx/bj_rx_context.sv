@@ -40,7 +40,8 @@ module bj_rx_context
     output logic                             end_valid_o,
     output bj_end_t                          end_o,
     input  logic                             retire_i,
-    output bj_rx_stat_t                      stat_o
+    output bj_rx_stat_t                      stat_o,
+    output bj_ct_prog_t                      ct_prog_o
 );
 
   localparam int NumBufs = 2;
@@ -59,6 +60,7 @@ module bj_rx_context
   localparam logic [BeatW-1:0] CloseBeat = BeatW'(BEATS_PER_CELL - 1);
   localparam logic [SlotCntW-1:0] SlotsFull = SlotCntW'(NumSlots);
   localparam logic [COMMIT_CNT_W-1:0] CommitFull = COMMIT_CNT_W'(COMMIT_DEPTH);
+  localparam bit CtCapable = PORT < NUM_NET_PORTS && SIDE == SIDE_EXP;
 
   typedef enum logic [1:0] {
     BUF_FREE,
@@ -519,6 +521,52 @@ module bj_rx_context
   assign end_valid_o = end_valid_q;
   assign end_o = end_q;
   assign stat_o = stat_q;
+
+  // Cut-through progress
+  if (CtCapable) begin : g_ct
+    logic [NumBufs-1:0] open_cell;
+    logic [NumBufs-1:0][TAG_W-1:0] open_tag;
+
+    for (genvar b = 0; b < NumBufs; b++) begin : g_open
+      assign open_cell[b] = buf_state_q[b] != BUF_FREE && !(grant && write_q == 1'(b));
+      assign open_tag[b]  = buf_end_q[b].tag;
+    end
+
+    bj_rx_ct_prog #(
+        .NUM_BUFS(NumBufs)
+    ) u_ct_prog (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .start_i    (start_store),
+        .start_tag_i(tag_q),
+        .beat_i     (write_beat),
+        .beat_data_i(rx_beat_i),
+        .beat_cell_i(slot_q[0]),
+        .write_i    (grant),
+        .write_end_i(buf_is_end_q[write_q]),
+        .write_tag_i(buf_end_q[write_q].tag),
+        .check_i    (check2_valid_q),
+        .check_tag_i(buf_end_q[check2_buf_q].tag),
+        .check_err_i(check_cause != RXERR_NONE),
+        .cut_i      (cut_oversize || cut_trunc),
+        .open_i     (open_cell),
+        .open_tag_i (open_tag),
+        .prog_o     (ct_prog_o)
+    );
+  end else begin : g_no_ct
+
+    // Zeroed field by field, the record is too wide for one replication
+    always_comb begin
+      ct_prog_o.active = 1'b0;
+      ct_prog_o.tag    = '0;
+      ct_prog_o.beats  = '0;
+      ct_prog_o.cells  = '0;
+      ct_prog_o.done   = 1'b0;
+      ct_prog_o.err    = 1'b0;
+      ct_prog_o.settled = 1'b0;
+      for (int i = 0; i < CT_RING_BEATS; i++) ct_prog_o.ring[i] = '0;
+    end
+  end
 
   // Handshakes
   `BJ_ASSERT(RxInStable, rx_valid_i && !rx_ready_o |=> rx_valid_i && $stable(rx_beat_i))

@@ -63,6 +63,7 @@ module tb_rx_adapter;
   bj_end_t [NUM_SIDES-1:0] end_rec;
   logic [NUM_SIDES-1:0] retire;
   bj_rx_stat_t [NUM_SIDES-1:0] stat;
+  bj_ct_prog_t ct_prog;
 
   bj_rx_adapter #(
       .PORT(0)
@@ -90,7 +91,8 @@ module tb_rx_adapter;
       .end_valid_o  (end_valid),
       .end_o        (end_rec),
       .retire_i     (retire),
-      .stat_o       (stat)
+      .stat_o       (stat),
+      .ct_prog_o    (ct_prog)
   );
 
   // Test state
@@ -153,6 +155,18 @@ module tb_rx_adapter;
   int stall_run[NUM_SIDES];
   int stall_max[NUM_SIDES];
   bit bank_bound = 1'b0;
+
+  // Cut-through progress of side 0: the last frame stored, its beats, the
+  // cells of it whose write was granted and the cells of earlier frames not
+  // yet written
+  Frame ct_frame;
+  bj_beat_t ct_beats[$];
+  int ct_written;
+  int ct_older_open;
+  int ct_ring_reads = 0;
+  int ct_done_err = 0;
+  int ct_unsettled = 0;
+  int ct_settle_lag = 0;
 
   function automatic void fail(input string msg);
     $fatal(1, "tb_rx_adapter cycle %0d: %s", cycle, msg);
@@ -410,6 +424,53 @@ module tb_rx_adapter;
     else retire_due[s].push_back(-1);
   endtask
 
+  // Progress record of side 0 against the model
+  task automatic check_ct_prog();
+    int beats;
+    if (ct_frame == null) begin
+      check(!ct_prog.active, "progress record active before any frame");
+      check(ct_prog.settled == (ct_older_open == 0), "settled before any frame");
+      return;
+    end
+    beats = ct_beats.size();
+    check(ct_prog.tag == ct_frame.tag, $sformatf(
+          "progress tag %0d, want %0d", ct_prog.tag, ct_frame.tag));
+    check(ct_prog.active, $sformatf("tag %0d: progress record not active", ct_frame.tag));
+    if (ct_prog.settled) begin
+      check(ct_older_open == 0, $sformatf(
+            "tag %0d: settled with %0d cells of earlier frames unwritten", ct_frame.tag,
+            ct_older_open));
+    end else begin
+      ct_unsettled++;
+      check(ct_older_open != 0 || ct_settle_lag < 1, $sformatf(
+            "tag %0d: not settled although every earlier cell is written", ct_frame.tag));
+    end
+    ct_settle_lag = !ct_prog.settled && ct_older_open == 0 ? ct_settle_lag + 1 : 0;
+    check(int'(ct_prog.beats) == beats, $sformatf(
+          "tag %0d: progress beats %0d, want %0d", ct_frame.tag, ct_prog.beats, beats));
+    check(int'(ct_prog.cells) == ct_written, $sformatf(
+          "tag %0d: progress cells %0d, want %0d", ct_frame.tag, ct_prog.cells, ct_written));
+    check(beats - CT_RING_BEATS <= BEATS_PER_CELL * ct_written, $sformatf(
+          "tag %0d: beats %0d, written cells %0d: a beat is neither in the ring nor written",
+          ct_frame.tag, beats, ct_written));
+    for (int n = beats - CT_RING_BEATS < 0 ? 0 : beats - CT_RING_BEATS; n < beats; n++) begin
+      bj_ct_beat_t slot = ct_prog.ring[n%CT_RING_BEATS];
+      check(slot.beat == ct_beats[n], $sformatf("tag %0d: ring beat %0d", ct_frame.tag, n));
+      check(slot.addr == issued[0][ct_frame.head_idx+n/BEATS_PER_CELL], $sformatf(
+            "tag %0d: ring cell of beat %0d", ct_frame.tag, n));
+      ct_ring_reads++;
+    end
+    if (ct_prog.done) begin
+      check(!model_store[0] || model_cur[0] != ct_frame, $sformatf(
+            "tag %0d: progress done while beats are still stored", ct_frame.tag));
+      check(ct_frame.cut || ct_frame.done, $sformatf(
+            "tag %0d: progress done before the frame ended", ct_frame.tag));
+      check(ct_prog.err == (ct_frame.cut || ct_frame.err != RXERR_NONE), $sformatf(
+            "tag %0d: progress err %0d", ct_frame.tag, ct_prog.err));
+      if (ct_prog.err) ct_done_err++;
+    end
+  endtask
+
   // Clock-edge model: everything is sampled before the edge's updates
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -440,6 +501,7 @@ module tb_rx_adapter;
           stall_run[s]++;
           excused = !strict_ready &&
               (cycle - last_wait[s] <= ExcuseWindow || cycle - short_end[s] <= 3);
+
           check(excused, $sformatf("side %0d: tready low without a bank, cell or header wait", s));
           if (bank_bound) begin
             check(stall_run[s] <= wr_wait_max[s] + 1, $sformatf(
@@ -454,10 +516,23 @@ module tb_rx_adapter;
           stall_run[s] = 0;
         end
 
+        // Progress record as left by the earlier cycles
+        if (s == 0) check_ct_prog();
+
         // Beats
         beat_taken[s] = rx_valid[s] && rx_ready[s];
         if (rx_valid[s] && rx_ready[s]) begin
+          automatic bit stored_before = model_store[s];
           model_beat(s, cur[s], beat_idx[s], rx_beat[s]);
+          if (s == 0 && beat_idx[s] == 0 && !cur[s].dropped) begin
+            if (ct_frame != null) ct_older_open += ct_frame.cells - ct_written;
+            ct_frame = cur[s];
+            ct_beats.delete();
+            ct_written = 0;
+          end
+          if (s == 0 && (beat_idx[s] == 0 ? !cur[s].dropped : stored_before)) begin
+            ct_beats.push_back(rx_beat[s]);
+          end
           if (rx_beat[s].last) begin
             if (beat_idx[s] == 1) short_end[s] = cycle;
             cur[s] = null;
@@ -467,6 +542,10 @@ module tb_rx_adapter;
         end
 
         // End records first, so one in the cycle of its last grant fails
+        if (s == 0 && end_valid[s] && ct_frame != null && end_rec[s].tag == ct_frame.tag) begin
+          check(ct_prog.done && int'(ct_prog.cells) == ct_frame.cells,
+                "progress record not done at its end record");
+        end
         if (end_valid[s]) begin
           check_end(s, end_rec[s]);
           if (s == 0 && paused_mid[1]) ends_during_pause++;
@@ -478,6 +557,12 @@ module tb_rx_adapter;
           check(owner.exists(addr) && owner[addr] == s, "write to a cell the side does not own");
           check(!written.exists(addr), "cell written twice");
           written[addr] = wr_req[s];
+          if (s == 0 && ct_frame != null && addr == issued[0][ct_frame.head_idx+ct_written]) begin
+            ct_written++;
+          end else if (s == 0) begin
+            check(ct_older_open > 0, "write of an earlier frame that has no cell open");
+            ct_older_open--;
+          end
         end
 
         // Headers
@@ -633,6 +718,9 @@ module tb_rx_adapter;
       end
     end
     written.delete();
+    ct_frame = null;
+    ct_beats.delete();
+    ct_older_open = 0;
     repeat (5) @(posedge clk);
     #0.2;
     rst_n = 1'b1;
@@ -1058,6 +1146,20 @@ module tb_rx_adapter;
     idle_wait();
     $display("phase long: %0d checks", checks);
 
+    // Short frames and bank waits, so frames start with earlier cells unwritten
+    wr_stall_pct = 15;
+    for (int k = 0; k < 300; k++) begin
+      if ($urandom_range(9, 0) == 0) tx_q[0].push_back(random_frame(17, 63, 1'b1));
+      tx_q[0].push_back(random_frame(17, 400, 1'b1));
+      tx_q[1].push_back(random_frame(17, 300, 1'b1));
+    end
+    tx_q[0].push_back(make_frame(9300, 1'b0, 0, 1'b0, 1'b0));
+    tx_q[0].push_back(make_frame(1518, 1'b0, 0, 1'b0, 1'b0));
+    idle_wait();
+    wr_stall_pct = 10;
+    check(ct_unsettled > 100, "frames seldom started with earlier cells unwritten");
+    $display("phase cut-through: %0d cycles unsettled, %0d checks", ct_unsettled, checks);
+
     // Preemptable frame suspended while express frames pass
     f = make_frame(1518, 1'b1, 1, 1'b0, 1'b0);
     f.pause_beat = 20;
@@ -1151,6 +1253,9 @@ module tb_rx_adapter;
 
     $display("FIGURE tb_rx_adapter: ready-low cycles side 0 %0d, side 1 %0d", stall_cycles[0],
              stall_cycles[1]);
+    check(ct_ring_reads > 100000 && ct_done_err > 20, $sformatf(
+          "progress record barely exercised: %0d ring beats checked, %0d stomped ends",
+          ct_ring_reads, ct_done_err));
     check(n_cast[CAST_UNICAST] != 0 && n_cast[CAST_MULTICAST] != 0 && n_cast[CAST_BROADCAST] != 0,
           "not every destination kind seen");
     $display("PASS tb_rx_adapter: %0d checks", checks);
