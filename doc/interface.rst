@@ -156,9 +156,8 @@ frame is not counted.
 
 ``tready`` is low only before ``INIT_DONE`` and for short waits: a cell write
 waiting for its bank (at most 41 cycles, which holds ``tready`` low for at
-most 42), a pre-allocated cell (at most 27 cycles), a place in the
-context's header FIFO and, with cut-through enabled, the last cell write of
-the frame before (at most 44 cycles, see "Cut-through"). The header wait is bounded for express contexts only,
+most 42), a pre-allocated cell (at most 27 cycles) and a place in the
+context's header FIFO. The header wait is bounded for express contexts only,
 and a preemptable context waits while express headers are served (see
 ``doc/rx_adapter.rst``). A MAC that keeps receiving while ``tready`` is low
 must buffer 42 cycles of its line rate, and a receive FIFO of the following
@@ -1093,69 +1092,48 @@ The express context of each network port drives a progress record
    * - Field
      - Meaning
    * - ``active``
-     - Set from the frame's first beat until its last cell has been written
+     - A frame is shown. Set at the first frame stored after reset
    * - ``tag``
-     - The frame's tag, as in its header record. Kept while ``active`` is
-       clear, until the next frame starts
+     - The shown frame's tag, as in its header record, from its first beat
+       until the first beat of the context's next stored frame
    * - ``beats``
-     - Beats of the frame stored so far
+     - Beats of the frame stored so far (a frame cut short stops at its
+       closing cell)
    * - ``cells``
      - Cells of the frame whose bank write has been granted
    * - ``done``
-     - The frame has ended and ``beats`` and ``err`` are final
+     - The frame has ended, and ``beats`` and ``err`` are final
    * - ``err``
      - With ``done``, the frame must leave stomped
+   * - ``settled``
+     - Every cell of every frame before the shown one has been written
+       (of every frame, while ``active`` is clear)
    * - ``ring``
-     - The last ``CT_RING_BEATS`` beats, each with the cell it is written to
+     - The last ``CT_RING_BEATS`` (64) beats, each with the cell it is
+       written to
 
 Beat ``n`` of the frame (from 0) sits in ring slot ``n mod CT_RING_BEATS``
 while ``beats - CT_RING_BEATS <= n < beats``. Cell ``k`` holds beats ``4k``
 to ``4k + 3``. The record is registered, so a beat accepted in cycle ``u``
 shows in ``beats`` and the ring in cycle ``u + 1``, and a cell write granted
-in cycle ``u`` shows in ``cells`` in cycle ``u + 1``. A read of a cell
-requested from the cycle it shows in ``cells`` is ordered after its write.
-Every beat of the frame is at all times either in the ring or in a cell
-counted in ``cells``, because a context holds at most two unwritten cells.
-
-A frame that is dropped at its first beat leaves the record alone. A
-transmit side whose claimed frame's tag is not the record's tag, or whose
-frame's tag is the record's with ``active`` clear, finds the frame wholly
-written and reads the rest of it from the banks. While ``CT_ENABLE`` of the
-port is set, the express context accepts a frame's first beat only once the
-last cell of the frame before has been written, so the record never moves on
-while a frame still has beats outside the banks. This wait adds to the
-``tready`` waits of "Stream format": the last cell is written at most 44
-cycles after the frame's last beat (three cycles of FCS check and up to 41 of
-bank wait), which the 512-octet receive FIFO of a 25 Gb/s MAC covers.
+in cycle ``u`` shows in ``cells`` (or in ``settled``, for an earlier frame)
+in cycle ``u + 1``. A read of a cell requested from that cycle on is ordered
+after its write. A context holds at most two closed cells that are not
+written, so every beat of the shown frame is at all times in the ring or in
+a cell counted in ``cells``. A frame dropped at its first beat leaves the
+record alone. The next frame can start while the last cell of the frame
+before still waits for its write, and a reader of that earlier frame then
+waits for ``settled``.
 
 ``done`` is set once the frame's error outcome is known. For a frame that
 ends normally this is two cycles after its last beat, when the FCS check is
-done, and ``err`` then is set for ``tuser``, a runt or an FCS error. A frame
-cut short as oversize or because the buffer ran out gets ``done`` and
-``err`` in the cycle after the cut, and its beats after the cut are not
-counted. With ``done`` set, the frame's last beat is beat ``beats - 1``,
-whether or not that beat has ``last`` set in the ring. A runt that cut
-through ends at its head cell, which is always written flagged last and in
-error. The next frame of the context starts in a cell of its own.
-
-Ring depth
-~~~~~~~~~~
-
-``CT_RING_BEATS`` is 64. A reader takes a beat from the ring while it is
-there, and starts the bank read of a cell as soon as the cell shows in
-``cells``. The ring has to keep every beat until that read has come back.
-The worst case is the first beat of a cell whose write was granted late, in
-cycle ``u``. By then at most seven later beats have arrived, because the
-context fills only one more cell while a write waits. After the wait the MAC
-empties its receive FIFO at one beat per cycle, so beat ``n + R`` (with ``R``
-the ring depth) is accepted in cycle ``u + R - 7`` at the earliest and shows
-in the record in ``u + R - 6``, which is when beat ``n`` leaves the ring. The
-bank read can be requested in ``u + 2`` (one register on each side), waits
-up to 35 cycles for its grant and returns 3 cycles later, in ``u + 40``. So
-``R`` must be at least 47, and 64 leaves 17 cycles for the reader's own
-pipeline. With an eight-beat ring, a reader at 25 Gb/s that trails the writer
-by more than eight beats (13 cycles) would depend on every bank read coming
-back in time, and a 35-cycle read wait would leave a gap in the frame.
+done, so ``done`` shows three cycles after the last beat's handshake, with
+``err`` set for ``tuser``, a runt or an FCS error. A frame cut short as
+oversize or because the buffer ran out shows ``done`` and ``err`` in the
+cycle after the cut. With ``done`` set, the frame's last beat is beat
+``beats - 1``, whether or not that beat has ``last`` set in the ring. A runt
+that cut through ends at its head cell, which is always written flagged last
+and in error. The next frame of the context starts in a cell of its own.
 
 Freeing
 ~~~~~~~
@@ -1207,17 +1185,162 @@ which at the ingress line rate comes this much later than the first:
 
 From the second beat, the header takes one cycle into its FIFO and the
 forwarding latency of 8 cycles to its result, commit decides one cycle later
-and claims one cycle after that. The remainder of the 64 cycles is the
-transmit side's, which at 1 Gb/s ingress is about 12 cycles.
+and claims one cycle after that, so the claim comes about 11 cycles after
+the second beat. The transmit side then waits for its lead (see "Claim and
+start" below) and offers the first beat 4 cycles after selection. At 1 to
+1 Gb/s the lead is one beat, which leaves about 12 cycles for the selection
+and the 4 cycles to the first beat.
 
 Changing CT_ENABLE
 ~~~~~~~~~~~~~~~~~~
 
-``CT_ENABLE`` of an ingress port should be set only while the port receives
-no frame. A frame whose first beat came before the bit was set, and whose
-result comes after, could cut through without the first-beat wait above.
-Clearing the bit, or changing it on an egress port, is safe at any time and
-applies to the decisions that follow.
+A change of ``CT_ENABLE`` applies to the decisions that follow. A frame whose
+record has moved on by the time it is read is read from the banks.
+
+Transmit side
+~~~~~~~~~~~~~
+
+A cut-through copy reaches a network port as a claim (``ct_claim_i``) and,
+a few cycles later, as an express descriptor with ``desc.cut`` set,
+``desc.len`` 0 and ``desc.cells`` 0. From the claim on, the port's cut-through
+reader follows the progress record of the ingress context named by the claim,
+``ct_prog_i[claim.ingress]``, and the descriptor's ``port_of(desc.stream)``
+and ``desc.tag`` must name the same frame. The reader takes the frame's beats
+in order, each beat ``n`` from one of two places:
+
+* the ingress ring, while ``beats - CT_RING_BEATS <= n < beats`` and the record
+  still shows the frame (``active`` set and ``tag`` equal to the claim's),
+* the cell that holds it (cell ``n / 4``), once that cell is written and its
+  row has been read back from the banks.
+
+Either source gives the same octets, so a frame can change source at any beat.
+When neither has beat ``n`` the reader waits. A beat is passed on only when
+it is known whether it is the frame's last, which is when the next beat is
+there, when the record shows ``done`` for the frame, or when the beat ends a
+row flagged ``last``.
+
+Claim and start
+^^^^^^^^^^^^^^^
+
+A claim makes the express side of the port claimed from the claim's cycle
+until the claimed frame's last beat has been taken and every read of its
+cells has been issued. While the side is claimed it starts no other frame,
+and it selects the claimed frame as soon as it is the front entry of its
+class and eligible by the rules of section "Transmission". The claimed
+frame's descriptor is staged at once, because its cells are not read ahead.
+Commit must not claim a side that is not idle (see ``ct_idle_o`` below), and
+it claims only copies the queue manager accepts.
+
+The first beat of a cut-through frame is offered once the ingress context has
+received the following number of beats of the frame, or the whole frame. The
+figure depends on the egress speed only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Egress speed
+     - Beats received before the first beat is offered
+   * - 25 Gb/s
+     - 24
+   * - 10 Gb/s
+     - 10
+   * - 2.5 Gb/s
+     - 3
+   * - 1 Gb/s
+     - 1
+
+This lead keeps a frame from running dry when the ingress context stops
+taking beats for a while. A cell write can wait 41 cycles, and the context
+keeps taking beats into its second cell buffer for four beats of that wait,
+so with the 2-cycle check the ingress can stand still for at most
+``43 - 4 * r_in`` cycles, where ``r_in`` is the ingress time per beat
+(1.64, 4.10, 16.4 and 41.0 cycles at 25, 10, 2.5 and 1 Gb/s). A reader that
+starts ``k`` beats behind and sends one beat every ``r_out`` cycles rides out
+that pause when ``k * r_out - r_in`` is at least the pause. The table takes
+the worst ingress speed allowed for each egress speed (ingress never slower
+than egress). For example at 25 Gb/s to 25 Gb/s the pause is 36.4 cycles and
+``k`` = 24 gives 37.7. After a pause the MAC's receive FIFO delivers one beat
+per cycle, so the ingress regains its lead faster than the reader spends it.
+
+The first beat is offered 4 cycles after selection when the lead is already
+there, as for a stored frame. So the latency from the first beat in to the
+first beat out is the forwarding and commit delay, the selection, and the
+lead where that is longer: about 24 x 1.64 + 5 = 44 cycles at 25 Gb/s.
+
+Reading from the banks
+^^^^^^^^^^^^^^^^^^^^^^
+
+The reader issues a read of every cell of the frame, in order, through the
+express read stream of its port, with ``rd_req.fanout``, ``stream`` and
+``aclass`` from the descriptor as for a stored copy. Cell 0 is
+``desc.head``. The address of each later cell is taken from the ring (the
+``addr`` of a beat of that cell) or from ``next1`` of the row before it. A
+read of cell ``c`` is issued only when its write has completed:
+
+* while the record shows the frame, once ``cells > c``,
+* after the record has moved on to a later frame or shows none, once
+  ``settled`` is set, and only for cells that belong to the frame (cell 0,
+  and a cell whose predecessor's row was not flagged ``last``).
+
+Every read both returns the row and counts the copy in the cell's read count,
+so the cell is freed when the last copy has read it, whether its beats were
+sent from the ring or from that row. A row that comes back for beats already
+sent from the ring is dropped. The reader keeps at most four rows that are
+read but not yet sent, which is 65 cycles of a 10 Gb/s egress and covers the
+35-cycle read wait with a read in flight.
+
+The ring depth follows from the bank bounds. A beat that has left the ring is
+only readable once its cell is written (up to 41 cycles of write wait and 2 of
+check after the cell's fourth beat) and read (up to 35 cycles of wait and
+``RD_LAT``), so up to 81 cycles after the cell's last beat arrived. The ring
+must therefore hold ``81 / r_in + 3`` beats for a reader that trails by more
+than the ring, which is 53 beats at 25 Gb/s ingress, 23 at 10 Gb/s and 9 at
+2.5 Gb/s. A reader that trails by fewer beats than the ring always finds its
+beats there.
+
+The record must keep ``active`` and ``tag`` for a frame from its first beat
+until the first beat of the context's next frame, with ``beats`` counting only
+the beats that go into cells (a truncated frame stops at its closing cell).
+``done`` and ``err`` must appear no later than the record in which ``beats``
+first includes the last beat, or the reader waits for them before it passes
+the last beat on. ``settled`` is set when every cell of every frame before the
+one shown is written (every frame, when none is shown).
+
+Stomping and FCS
+^^^^^^^^^^^^^^^^
+
+The transmit side always computes the FCS of a cut-through frame as it sends
+it and replaces the received one. A cut-through frame is stomped when any of
+these holds:
+
+* the record shows ``err`` with ``done`` for the frame (receive error, FCS
+  mismatch, runt, truncated, oversize),
+* the frame's last row has ``err`` set, for a frame whose end came from the
+  banks,
+* the frame's length ``L`` (octets received, FCS included) is above the
+  claim's ``max_sdu`` and ``max_sdu`` is not 0.
+
+A stomped frame leaves with ``tuser`` set on its last beat, and its last four
+octets are the complement of the FCS computed over the octets sent before
+them, so it fails the FCS check at the next hop whatever it carried when it
+arrived. A frame that is not stomped leaves with the computed FCS, which for
+an unedited good frame equals the received one. A runt that cut through
+leaves as received, ending at its head cell, and is stomped.
+
+Egress edits apply to a cut-through frame as to a stored one, with the sent
+length ``L'`` following from the ``L`` found at the end of the frame. The FCS
+of an edited frame is the one computed over the edited octets, complemented
+when the frame is stomped.
+
+Idle
+^^^^
+
+``ct_idle_o[p]`` is high when the express side of port ``p`` carries no frame
+(none selected, none in flight, none left in its output register), no
+express class has a head in its queue or a popped frame in the port, and no
+claim is outstanding. It is registered, so it goes low one cycle after the
+event that makes the side busy. The management port has no cut-through and
+no ``ct_idle_o`` bit.
 
 Ordering
 --------
