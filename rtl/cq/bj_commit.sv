@@ -2,9 +2,11 @@
 // paired in order. One paired frame per cycle is taken round-robin, policed
 // by PSFP over a fixed number of cycles while it waits in a FIFO, and then
 // loaded into a register, from where it is either offered to the queue
-// manager or sent to the discard FIFO. A frame refused on every port comes back as a discard one
-// cycle after its enqueue, so we only offer an enqueue while the discard FIFO
-// has room for that frame as well.
+// manager or sent to the discard FIFO. A frame refused on every port comes
+// back as a discard one cycle after its enqueue, so we only offer an enqueue
+// while the discard FIFO has room for that frame as well. A frame that cuts
+// through is enqueued at its result instead (bj_commit_ct), and its end record
+// only retires it, learns, and discards it when no copy was accepted.
 
 `include "bj_assert.svh"
 
@@ -13,6 +15,15 @@ module bj_commit
 (
     input  logic                                                clk_i,
     input  logic                                                rst_ni,
+    // Cut-through inputs of the network ports
+    input  logic            [NUM_NET_PORTS-1:0]                 ct_enable_i,
+    input  logic            [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0] preempt_i,
+    input  bj_speed_e       [NUM_NET_PORTS-1:0]                 speed_i,
+    input  logic [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0][TTC_W-1:0] ttc_i,
+    input  logic            [NUM_NET_PORTS-1:0]                 ct_idle_i,
+    input  logic            [NUM_NET_PORTS-1:0]                 hdr_take_i,
+    input  bj_cell_t        [NUM_NET_PORTS-1:0]                 hdr_head_i,
+    output bj_ct_claim_t    [NUM_NET_PORTS-1:0]                 ct_claim_o,
     // Forwarding results and end records
     input  logic                                                res_valid_i,
     input  bj_fwd_res_t                                         res_i,
@@ -50,6 +61,40 @@ module bj_commit
   localparam int PoliceDepth = POLICE_LAT + 2;
   localparam int PoliceCountW = $clog2(PoliceDepth + 1);
 
+  // Cut-through decision, ahead of the context FIFOs
+  logic ct_res_valid;
+  bj_fwd_res_t ct_res;
+  logic cut;
+  bj_enq_req_t cut_req;
+  logic normal_valid;
+  logic normal_hold_q;
+  logic enq_fire;
+
+  bj_commit_ct u_ct (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ct_enable_i     (ct_enable_i),
+      .preempt_i       (preempt_i),
+      .speed_i         (speed_i),
+      .ttc_i           (ttc_i),
+      .ct_idle_i       (ct_idle_i),
+      .hdr_take_i      (hdr_take_i),
+      .hdr_head_i      (hdr_head_i),
+      .res_valid_i     (res_valid_i),
+      .res_i           (res_i),
+      .res_valid_o     (ct_res_valid),
+      .res_o           (ct_res),
+      .pending_i       (pending_o),
+      .enq_ready_i     (enq_ready_i),
+      .enq_hold_i      (normal_hold_q),
+      .enq_fire_i      (enq_fire),
+      .enq_dest_i      (enq_req_o.dest),
+      .cut_o           (cut),
+      .cut_req_o       (cut_req),
+      .enq_rsp_accept_i(enq_rsp_accept_i),
+      .ct_claim_o      (ct_claim_o)
+  );
+
   // Receive contexts
   logic [NUM_STREAMS-1:0] res_push;
   logic [NUM_STREAMS-1:0] ready;
@@ -59,13 +104,13 @@ module bj_commit
   bj_end_t [NUM_STREAMS-1:0] context_end;
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_context
-    assign res_push[s] = res_valid_i && res_i.stream == bj_stream_t'(s);
+    assign res_push[s] = ct_res_valid && ct_res.stream == bj_stream_t'(s);
 
     bj_commit_context u_context (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .res_valid_i(res_push[s]),
-        .res_i      (res_i),
+        .res_i      (ct_res),
         .end_valid_i(end_valid_i[s]),
         .end_i      (end_i[s]),
         .ready_o    (ready[s]),
@@ -240,26 +285,30 @@ module bj_commit
     frame_disc.aclass = frame_res_q.aclass;
   end
 
-  // Enqueue request
+  // Enqueue request; a cut-through enqueue goes first
+  bj_enq_req_t normal_req;
+
   always_comb begin
-    enq_req_o             = '0;
-    enq_req_o.desc.head   = frame_end_q.cell0;
-    enq_req_o.desc.second = frame_end_q.cell1;
-    enq_req_o.desc.len    = frame_end_q.len;
-    enq_req_o.desc.cells  = frame_end_q.cells;
-    enq_req_o.desc.stream = frame_res_q.stream;
-    enq_req_o.desc.tag    = frame_res_q.tag;
-    enq_req_o.desc.qclass = frame_res_q.qclass;
-    enq_req_o.desc.aclass = frame_res_q.aclass;
-    enq_req_o.desc.vid    = frame_res_q.vid;
-    enq_req_o.desc.pcp    = frame_res_q.pcp;
-    enq_req_o.desc.reason = frame_res_q.reason;
-    enq_req_o.desc.cut    = frame_res_q.cut;
-    enq_req_o.desc.ts_req = frame_res_q.ts_req;
-    enq_req_o.desc.ts_tag = frame_res_q.ts_tag;
-    enq_req_o.dest        = frame_res_q.dest;
-    enq_req_o.edit        = frame_res_q.edit;
+    normal_req = '0;
+    normal_req.desc.head   = frame_end_q.cell0;
+    normal_req.desc.second = frame_end_q.cell1;
+    normal_req.desc.len    = frame_end_q.len;
+    normal_req.desc.cells  = frame_end_q.cells;
+    normal_req.desc.stream = frame_res_q.stream;
+    normal_req.desc.tag    = frame_res_q.tag;
+    normal_req.desc.qclass = frame_res_q.qclass;
+    normal_req.desc.aclass = frame_res_q.aclass;
+    normal_req.desc.vid    = frame_res_q.vid;
+    normal_req.desc.pcp    = frame_res_q.pcp;
+    normal_req.desc.reason = frame_res_q.reason;
+    normal_req.desc.cut    = frame_res_q.cut;
+    normal_req.desc.ts_req = frame_res_q.ts_req;
+    normal_req.desc.ts_tag = frame_res_q.ts_tag;
+    normal_req.dest        = frame_res_q.dest;
+    normal_req.edit        = frame_res_q.edit;
   end
+
+  assign enq_req_o = cut ? cut_req : normal_req;
 
   // Discard FIFO
   logic disc_push;
@@ -271,27 +320,53 @@ module bj_commit
   assign disc_free = DiscCountW'(DiscDepth) - disc_count;
 
   // Answer of the queue manager
-  logic enq_fire;
   logic answer_due_q;
+  logic answer_cut_q;
+  bj_stream_t answer_stream_q;
+  logic frame_discard;
+  logic cut_end;
+  logic cut_learn;
   bj_disc_req_t answer_disc_q;
   logic answer;
   logic refused;
 
   // A refusal needs a discard slot in the cycle it comes back
-  assign enq_valid_o = frame_valid_q && frame_cause == DROP_NONE &&
+  assign normal_valid = frame_valid_q && !frame_res_q.cut && frame_cause == DROP_NONE &&
       disc_free > DiscCountW'(answer_due_q);
+  assign enq_valid_o = cut || normal_valid;
   assign enq_fire = enq_valid_o && enq_ready_i;
 
+  // A stored frame offered and not taken must stay on the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      answer_due_q <= 1'b0;
+      answer_due_q  <= 1'b0;
+      answer_cut_q  <= 1'b0;
+      normal_hold_q <= 1'b0;
     end else begin
-      answer_due_q <= enq_fire;
+      answer_due_q  <= enq_fire;
+      answer_cut_q  <= cut;
+      normal_hold_q <= normal_valid && !cut && !enq_ready_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (enq_fire) answer_disc_q <= frame_disc;
+    if (enq_fire) begin
+      answer_disc_q   <= frame_disc;
+      answer_stream_q <= enq_req_o.desc.stream;
+    end
+  end
+
+  // Whether a cut-through frame had a copy accepted, per context. A context
+  // has at most one cut-through frame in commit, because a frame cuts through
+  // only with none pending before it.
+  logic [NUM_STREAMS-1:0] cut_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_sent_q <= '0;
+    end else if (answer && answer_cut_q) begin
+      cut_sent_q[answer_stream_q] <= !refused;
+    end
   end
 
   // Learning waits for the answer, so a frame refused everywhere learns nothing
@@ -305,8 +380,8 @@ module bj_commit
       answer_learn_q <= 1'b0;
       learn_valid_q  <= 1'b0;
     end else begin
-      if (enq_fire) answer_learn_q <= frame_res_q.learn;
-      learn_valid_q <= answer && !refused && answer_learn_q;
+      if (enq_fire) answer_learn_q <= frame_res_q.learn && !cut;
+      learn_valid_q <= (answer && !refused && answer_learn_q) || cut_learn;
     end
   end
 
@@ -316,7 +391,13 @@ module bj_commit
       answer_learn_req_q.mac  <= frame_res_q.sa;
       answer_learn_req_q.port <= port_of(frame_res_q.stream);
     end
-    learn_q <= answer_learn_req_q;
+    if (cut_learn) begin
+      learn_q.fid  <= frame_res_q.fid;
+      learn_q.mac  <= frame_res_q.sa;
+      learn_q.port <= port_of(frame_res_q.stream);
+    end else begin
+      learn_q <= answer_learn_req_q;
+    end
   end
 
   assign learn_valid_o = learn_valid_q;
@@ -325,15 +406,19 @@ module bj_commit
   assign answer  = answer_due_q && enq_rsp_valid_i;
   assign refused = answer && enq_rsp_accept_i == '0;
 
-  // Discards wait while an answer is due, to keep one outcome per cycle
-  logic frame_discard;
+  // Discards wait while an answer is due, to keep one outcome per cycle. The
+  // end of a cut-through frame leaves the same way, and its cells are
+  // discarded only when no copy was accepted.
+  assign frame_discard = frame_valid_q && (frame_cause != DROP_NONE || frame_res_q.cut) &&
+      !answer_due_q && disc_in_ready;
+  assign cut_end = frame_discard && frame_res_q.cut;
+  assign cut_learn = cut_end && cut_sent_q[frame_res_q.stream] && frame_cause == DROP_NONE &&
+      frame_res_q.learn;
+  assign frame_leave = frame_discard || (enq_fire && !cut);
 
-  assign frame_discard = frame_valid_q && frame_cause != DROP_NONE && !answer_due_q &&
-      disc_in_ready;
-  assign frame_leave = enq_fire || frame_discard;
-
-  assign disc_push = frame_discard || refused;
-  assign disc_in = refused ? answer_disc_q : frame_disc;
+  assign disc_push = (frame_discard && !(cut_end && cut_sent_q[frame_res_q.stream])) ||
+      (refused && !answer_cut_q);
+  assign disc_in = frame_discard ? frame_disc : answer_disc_q;
 
   bj_fifo #(
       .WIDTH($bits(bj_disc_req_t)),
@@ -351,15 +436,18 @@ module bj_commit
       .count_o    (disc_count)
   );
 
-  // Outcomes
+  // Outcomes. A cut-through frame is counted at its answer and retired at
+  // its end record.
   logic outcome;
+  logic retire_any;
   bj_stream_t outcome_stream;
   bj_commit_stat_t outcome_stat;
   logic [NUM_STREAMS-1:0] retire_q;
   bj_commit_stat_t stat_q;
 
-  assign outcome = frame_discard || answer;
-  assign outcome_stream = frame_discard ? frame_res_q.stream : answer_disc_q.stream;
+  assign outcome = (frame_discard && !cut_end) || answer;
+  assign retire_any = frame_discard || (answer && !answer_cut_q);
+  assign outcome_stream = frame_discard ? frame_res_q.stream : answer_stream_q;
 
   always_comb begin
     outcome_stat.valid = outcome;
@@ -374,7 +462,7 @@ module bj_commit
   end
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_retire
-    assign retire[s] = outcome && outcome_stream == bj_stream_t'(s);
+    assign retire[s] = retire_any && outcome_stream == bj_stream_t'(s);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -394,8 +482,11 @@ module bj_commit
   `BJ_ASSERT(EnqValidHeld, enq_valid_o && !enq_ready_i |=> enq_valid_o)
   `BJ_ASSERT(EnqReqStable, enq_valid_o && !enq_ready_i |=> $stable(enq_req_o))
   `BJ_ASSERT(AnswerAfterEnqueue, enq_rsp_valid_i == answer_due_q)
-  `BJ_ASSERT(RefusalHasRoom, refused |-> disc_in_ready)
+  `BJ_ASSERT(RefusalHasRoom, refused && !answer_cut_q |-> disc_in_ready)
   `BJ_ASSERT(OneOutcome, !(frame_discard && answer))
+  `BJ_ASSERT(CutNotWithHeldEnqueue, cut |-> !normal_hold_q)
+  `BJ_ASSERT(CutAnsweredBeforeEnd, frame_valid_q && frame_res_q.cut |-> !answer_cut_q ||
+                                   answer_stream_q != frame_res_q.stream)
   `BJ_ASSERT(DiscValidHeld, disc_valid_o && !disc_ready_i |=> disc_valid_o)
   `BJ_ASSERT(DiscReqStable, disc_valid_o && !disc_ready_i |=> $stable(disc_req_o))
   `BJ_ASSERT(RetireOneHot, $onehot0(retire_o))

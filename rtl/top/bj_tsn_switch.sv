@@ -113,7 +113,20 @@ module bj_tsn_switch
   logic [NUM_STREAMS-1:0] end_valid;
   bj_end_t [NUM_STREAMS-1:0] end_rec;
   logic [NUM_STREAMS-1:0] retire;
+
   logic [NUM_STREAMS-1:0][COMMIT_CNT_W-1:0] pending;
+
+  // Cut-through
+  bj_ct_prog_t [NUM_PORTS-1:0] rx_ct_prog;
+  bj_ct_prog_t [NUM_NET_PORTS-1:0] ct_prog;
+  bj_ct_claim_t [NUM_NET_PORTS-1:0] ct_claim;
+  logic [NUM_NET_PORTS-1:0] ct_idle;
+  logic [NUM_NET_PORTS-1:0] ct_enable;
+  logic [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0] ct_preempt;
+  bj_speed_e [NUM_NET_PORTS-1:0] ct_speed;
+  logic [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0][TTC_W-1:0] ct_ttc;
+  logic [NUM_NET_PORTS-1:0] ct_hdr_take;
+  bj_cell_t [NUM_NET_PORTS-1:0] ct_hdr_head;
 
   // Queues
   logic enq_valid;
@@ -328,8 +341,21 @@ module bj_tsn_switch
         .end_valid_o  (end_valid[2*p+:NUM_SIDES]),
         .end_o        (end_rec[2*p+:NUM_SIDES]),
         .retire_i     (retire[2*p+:NUM_SIDES]),
-        .stat_o       (rx_stat[2*p+:NUM_SIDES])
+        .stat_o       (rx_stat[2*p+:NUM_SIDES]),
+        .ct_prog_o    (rx_ct_prog[p])
     );
+  end
+
+  // Cut-through inputs of commit, from the network ports
+  assign ct_prog = rx_ct_prog[NUM_NET_PORTS-1:0];
+
+  for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_ct
+    assign ct_enable[p]   = cfg.port[p].ct_enable;
+    assign ct_preempt[p]  = cfg.port[p].preempt;
+    assign ct_speed[p]    = cfg.port[p].speed;
+    assign ct_ttc[p]      = port_gate[p].ttc;
+    assign ct_hdr_take[p] = hdr_valid[2*p+SIDE_EXP] && hdr_ready[2*p+SIDE_EXP];
+    assign ct_hdr_head[p] = hdr[2*p+SIDE_EXP].head;
   end
 
   // Shared cell buffer
@@ -414,6 +440,14 @@ module bj_tsn_switch
   bj_commit u_commit (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .ct_enable_i     (ct_enable),
+      .preempt_i       (ct_preempt),
+      .speed_i         (ct_speed),
+      .ttc_i           (ct_ttc),
+      .ct_idle_i       (ct_idle),
+      .hdr_take_i      (ct_hdr_take),
+      .hdr_head_i      (ct_hdr_head),
+      .ct_claim_o      (ct_claim),
       .res_valid_i     (res_valid),
       .res_i           (res),
       .end_valid_i     (end_valid),
@@ -543,7 +577,14 @@ module bj_tsn_switch
   `BJ_ASSERT_KNOWN(TopHoldKnown, hold_req_o)
   `BJ_ASSERT_KNOWN(TopIrqKnown, irq_o)
 
-  // The pending counts serve cut-through, which reads them once it is built
+  // The transmit side of cut-through is not wired yet, so no port is idle
+  // for it and no frame cuts through
+  assign ct_idle = '0;
+
+  logic unused_ct;
+  assign unused_ct = ^{ct_prog, ct_claim, rx_ct_prog[MGMT_PORT]};
+
+  // Commit reads its pending counts itself, and its port serves the unit testbench
   logic unused_pending;
   assign unused_pending = ^pending;
 

@@ -4,7 +4,7 @@ module tb_commit;
   import bj_pkg::*;
 
   localparam int Cycles = 40000;
-  localparam int Watchdog = Cycles + 20000;
+  localparam int Watchdog = 3 * Cycles + 20000;
 
   logic clk_i;
   logic rst_ni;
@@ -30,9 +30,27 @@ module tb_commit;
   bj_police_req_t pol_req_o;
   logic [POLICE_LAT-1:0] pol_delay_q;
 
+  // Cut-through inputs and claims
+  logic [NUM_NET_PORTS-1:0] ct_enable_i;
+  logic [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0] preempt_i;
+  bj_speed_e [NUM_NET_PORTS-1:0] speed_i;
+  logic [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0][TTC_W-1:0] ttc_i;
+  logic [NUM_NET_PORTS-1:0] ct_idle_i;
+  logic [NUM_NET_PORTS-1:0] hdr_take_i;
+  bj_cell_t [NUM_NET_PORTS-1:0] hdr_head_i;
+  bj_ct_claim_t [NUM_NET_PORTS-1:0] ct_claim_o;
+
   bj_commit dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
+      .ct_enable_i     (ct_enable_i),
+      .preempt_i       (preempt_i),
+      .speed_i         (speed_i),
+      .ttc_i           (ttc_i),
+      .ct_idle_i       (ct_idle_i),
+      .hdr_take_i      (hdr_take_i),
+      .hdr_head_i      (hdr_head_i),
+      .ct_claim_o      (ct_claim_o),
       .res_valid_i     (res_valid_i),
       .res_i           (res_i),
       .end_valid_i     (end_valid_i),
@@ -75,6 +93,8 @@ module tb_commit;
     bj_end_t              fin;
     bit                   issued;
     logic [NUM_PORTS-1:0] mask;
+    bj_cell_t             head;
+    bit                   cut;
   } frame_t;
 
   frame_t frames[NUM_STREAMS][$];
@@ -108,6 +128,53 @@ module tb_commit;
   int p_enq_ready = 70;
   int p_disc_ready = 70;
   int p_refuse = 25;
+
+  // Cut-through knobs and model
+  bit ct_on = 1'b0;
+  int p_ct_frame = 0;
+  int p_idle = 90;
+  int p_ttc_short = 10;
+  int res_lag1 = -1;
+  int res_lag2 = -1;
+  bit cand_valid = 1'b0;
+  bit cand_static = 1'b0;
+  int cand_stream;
+  logic [TAG_W-1:0] cand_tag;
+  int last_fire[NUM_NET_PORTS];
+  bit cut_answer_due = 1'b0;
+  bit cut_answer_now = 1'b0;
+  bj_ct_claim_t cut_claim;
+  bit cut_stat_due = 1'b0;
+  bit cut_stat_enqueued;
+  int cuts = 0;
+  int cuts_refused = 0;
+  int cuts_multi = 0;
+  int cuts_bad_end = 0;
+  int cut_misses = 0;
+
+  function automatic logic [TTC_W-1:0] ttc_needed(bj_speed_e speed);
+    // Wire time of 9,216 octets plus 128 ns
+    case (speed)
+      SPEED_1G: return 32'd74016;
+      SPEED_2G5: return 32'd29684;
+      SPEED_10G: return 32'd7517;
+      default: return 32'd3084;
+    endcase
+  endfunction
+
+  // Conditions of a result that do not change from cycle to cycle
+  function automatic bit ct_static(bj_fwd_res_t r);
+    int i = int'(r.stream) / 2;
+    if (r.stream[0] != 1'b0 || i >= NUM_NET_PORTS || !ct_enable_i[i]) return 1'b0;
+    if (r.drop != DROP_NONE || r.dest == '0 || r.dest[MGMT_PORT] || r.meter_en) return 1'b0;
+    for (int e = 0; e < NUM_NET_PORTS; e++) begin
+      if (r.dest[e]) begin
+        if (!ct_enable_i[e] || preempt_i[e][r.qclass] || speed_i[e] > speed_i[i]) return 1'b0;
+        if (ttc_i[e][r.qclass] < ttc_needed(speed_i[e])) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   function automatic bit chance(int percent);
     return ($urandom % 100) < percent;
@@ -144,8 +211,22 @@ module tb_commit;
     if (f.res.drop != DROP_NONE) f.res.dest = '0;
     else if (chance(3)) f.res.dest = '0;
     else if (f.res.dest == '0) f.res.dest = 9'h1;
+    if (ct_on && chance(p_ct_frame)) begin
+      // A frame that can cut through when the egress allows it
+      f.res.drop = DROP_NONE;
+      f.res.meter_en = 1'b0;
+      f.res.dest = NUM_PORTS'($urandom) & NUM_PORTS'(8'hFF);
+      if (chance(60)) f.res.dest = NUM_PORTS'(1) << ($urandom % NUM_NET_PORTS);
+      if (f.res.dest == '0) f.res.dest = NUM_PORTS'(2);
+    end
     f.issued = 1'b0;
     f.mask   = '0;
+    f.cut    = 1'b0;
+    f.head   = bj_cell_t'($urandom);
+    if (s % 2 == 0 && s / 2 < NUM_NET_PORTS) begin
+      hdr_take_i[s/2] = 1'b1;
+      hdr_head_i[s/2] = f.head;
+    end
     frames[s].push_back(f);
     res_queue.push_back(f.res);
     end_queue[s].push_back(f.fin);
@@ -163,6 +244,27 @@ module tb_commit;
     check(retired[s] <= results_sent[s] && retired[s] <= ends_sent[s],
           "retire before result and end record");
     cause = expected_cause(f);
+    if (f.cut) begin
+      // Counted at its enqueue; its end only learns or discards
+      check(!stat_o.valid, "cut-through frame counted again at its end");
+      if (cause != DROP_NONE) cuts_bad_end++;
+      if (f.mask != '0) begin
+        if (f.res.learn && cause == DROP_NONE) begin
+          learn_expected = 1'b1;
+          learn_want = '{fid: f.res.fid, mac: f.res.sa, port: port_of(f.res.stream)};
+        end
+        return;
+      end
+      d.cell0  = f.fin.cell0;
+      d.cell1  = f.fin.cell1;
+      d.cell2  = f.fin.cell2;
+      d.cells  = f.fin.cells;
+      d.stream = bj_stream_t'(s);
+      d.aclass = f.res.aclass;
+      disc_expect.push_back(d);
+      discarded++;
+      return;
+    end
     check(stat_o.valid, "stat not valid with retire");
     if (cause == DROP_NONE) begin
       check(f.issued, "good frame retired without an enqueue");
@@ -205,6 +307,10 @@ module tb_commit;
     while (k < frames[s].size() && frames[s][k].issued) k++;
     check(k < frames[s].size(), "enqueue with no frame left");
     check(k <= 1, "enqueue overtakes an earlier frame");
+    if (enq_req_o.desc.cut) begin
+      check_cut(s, 0);
+      return;
+    end
     f = frames[s][k];
     check(expected_cause(f) == DROP_NONE, "bad frame offered for enqueue");
     want = '0;
@@ -219,7 +325,7 @@ module tb_commit;
     want.vid = f.res.vid;
     want.pcp = f.res.pcp;
     want.reason = f.res.reason;
-    want.cut = f.res.cut;
+    want.cut = 1'b0;
     want.ts_req = f.res.ts_req;
     want.ts_tag = f.res.ts_tag;
     check(enq_req_o.desc == want, "enqueue descriptor differs");
@@ -233,19 +339,82 @@ module tb_commit;
     end
   endtask
 
+  // The decision for the result registered last cycle
+  function automatic bit cut_expected();
+    frame_t f;
+    bit ok;
+    if (!cand_valid || !cand_static) return 1'b0;
+    // No earlier frame of the context may be waiting
+    if (frames[cand_stream].size() == 0) return 1'b0;
+    f = frames[cand_stream][0];
+    if (f.res.tag != cand_tag) return 1'b0;
+    ok = enq_ready_i && !last_enq_valid;
+    for (int e = 0; e < NUM_NET_PORTS; e++) begin
+      if (f.res.dest[e] && (!ct_idle_i[e] || cycle - last_fire[e] < 17)) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  // A cut-through enqueue against the model
+  task automatic check_cut(int s, int k);
+    frame_t f = frames[s][k];
+    bj_desc_t want;
+    check(cand_valid && cand_stream == s, "cut-through enqueue without a result last cycle");
+    check(cut_expected(), "cut-through enqueue while a condition fails");
+    check(enq_ready_i, "cut-through enqueue offered without ready");
+    want = '0;
+    want.head = f.head;
+    want.stream = f.res.stream;
+    want.tag = f.res.tag;
+    want.qclass = f.res.qclass;
+    want.aclass = f.res.aclass;
+    want.vid = f.res.vid;
+    want.pcp = f.res.pcp;
+    want.reason = f.res.reason;
+    want.cut = 1'b1;
+    want.ts_req = f.res.ts_req;
+    want.ts_tag = f.res.ts_tag;
+    check(enq_req_o.desc == want, "cut-through descriptor differs");
+    check(enq_req_o.dest == f.res.dest && enq_req_o.edit == f.res.edit,
+          "cut-through dest or edit differs");
+    frames[s][k].issued = 1'b1;
+    frames[s][k].cut = 1'b1;
+    answer_mask = chance(p_refuse / 2) ? '0 : (f.res.dest & NUM_PORTS'($urandom));
+    if (answer_mask == '0 && chance(70)) answer_mask = f.res.dest;
+    frames[s][k].mask = answer_mask;
+    answer_due = 1'b1;
+    cut_answer_due = 1'b1;
+    cut_claim = '{valid: 1'b1, ingress: PORT_W'(s / 2), tag: f.res.tag, max_sdu: f.res.max_sdu};
+    cuts++;
+    if (answer_mask == '0) cuts_refused++;
+    if ($countones(answer_mask) > 1) cuts_multi++;
+  endtask
+
   // Everything happens at the falling edge: outputs are settled and the
   // inputs driven here are sampled at the next rising edge.
+  bit retire_was_cut;
+
   task automatic step();
     bit answer_now;
     int outcomes;
+    bit cut_stat_now;
     cycle++;
+
+    // Results reach the pending counts two cycles after they are driven
+    if (res_lag2 >= 0) results_sent[res_lag2]++;
+    res_lag2 = res_lag1;
+    res_lag1 = -1;
+    cut_stat_now = cut_stat_due;
+    cut_stat_due = 1'b0;
 
     // Outcomes of the last cycle
     outcomes = 0;
     learn_expected = 1'b0;
+    retire_was_cut = 1'b0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (retire_o[s]) begin
         outcomes++;
+        retire_was_cut = frames[s].size() != 0 && frames[s][0].cut;
         take_outcome(s);
       end
     end
@@ -253,7 +422,14 @@ module tb_commit;
     check(learn_valid_o == learn_expected, "learn request without an enqueued learning frame");
     check(!learn_valid_o || learn_o == learn_want, "learn request fields differ");
     learn_requests += int'(learn_valid_o);
-    check(stat_o.valid == (outcomes == 1), "stat valid without retire");
+    if (cut_stat_now) begin
+      check(outcomes == 0, "cut-through count with a retire");
+      check(stat_o.valid && stat_o.enqueued == cut_stat_enqueued &&
+            stat_o.drop == (cut_stat_enqueued ? DROP_NONE : DROP_QUEUE),
+            "cut-through frame not counted at its answer");
+    end else begin
+      check(stat_o.valid == (outcomes == 1 && !retire_was_cut), "stat valid without retire");
+    end
 
     for (int s = 0; s < NUM_STREAMS; s++) begin
       check(int'(pending_o[s]) == results_sent[s] - retired[s], $sformatf(
@@ -276,23 +452,69 @@ module tb_commit;
     answer_due = 1'b0;
     enq_rsp_valid_i = answer_now;
     enq_rsp_accept_i = answer_now ? answer_mask : NUM_PORTS'($urandom);
+    cut_answer_now = cut_answer_due;
+    cut_answer_due = 1'b0;
+    if (cut_answer_now) begin
+      cut_stat_due = 1'b1;
+      cut_stat_enqueued = answer_mask != '0;
+    end
+
+    // Inputs of this cycle's decision, then its outputs once settled
+    enq_ready_i = chance(p_enq_ready);
+    for (int e = 0; e < NUM_NET_PORTS; e++) ct_idle_i[e] = chance(p_idle);
+    #0.2;
+
+    // Claims, with the answer to a cut-through enqueue
+    for (int e = 0; e < NUM_NET_PORTS; e++) begin
+      bit want = cut_answer_now && answer_mask[e];
+      check(ct_claim_o[e].valid == want, $sformatf("claim of port %0d is %0d, want %0d", e,
+                                                   ct_claim_o[e].valid, want));
+      if (want) begin
+        check(ct_claim_o[e].ingress == cut_claim.ingress && ct_claim_o[e].tag == cut_claim.tag &&
+              ct_claim_o[e].max_sdu == cut_claim.max_sdu, "claim fields differ");
+      end
+    end
 
     // Enqueue
-    enq_ready_i = chance(p_enq_ready);
     if (last_enq_valid) begin
       check(enq_valid_o && enq_req_o == last_enq_req, "enqueue dropped or changed before ready");
     end
+    if (cand_valid && cut_expected()) begin
+      check(enq_valid_o && enq_req_o.desc.cut, "a frame that can cut through was not cut");
+    end else if (cand_valid && cand_static) begin
+      cut_misses++;
+    end
     if (enq_valid_o) check_enqueue();
+    if (enq_valid_o && enq_ready_i) begin
+      for (int e = 0; e < NUM_NET_PORTS; e++) begin
+        if (enq_req_o.dest[e]) last_fire[e] = cycle;
+      end
+    end
     last_enq_valid = enq_valid_o && !enq_ready_i;
     last_enq_req = enq_req_o;
+
+    // Gate times and the next result
+    for (int e = 0; e < NUM_NET_PORTS; e++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (chance(p_ttc_short)) ttc_i[e][c] = ttc_needed(speed_i[e]) - 1 + ($urandom % 3);
+        else if (chance(50)) ttc_i[e][c] = TTC_NEVER;
+        else ttc_i[e][c] = TTC_W'($urandom);
+      end
+    end
+    hdr_take_i = '0;
 
     // Results, one per cycle in header order
     res_valid_i = 1'b0;
     res_i = bj_fwd_res_t'({$urandom, $urandom, $urandom});
+    cand_valid = 1'b0;
     if (res_queue.size() != 0 && chance(p_result)) begin
       res_valid_i = 1'b1;
       res_i = res_queue.pop_front();
-      results_sent[res_i.stream]++;
+      res_lag1 = int'(res_i.stream);
+      cand_valid = 1'b1;
+      cand_stream = int'(res_i.stream);
+      cand_tag = res_i.tag;
+      cand_static = ct_static(res_i);
     end
 
     // End records
@@ -326,6 +548,14 @@ module tb_commit;
     enq_rsp_valid_i = 1'b0;
     enq_rsp_accept_i = '0;
     disc_ready_i = 1'b0;
+    ct_enable_i = '0;
+    preempt_i = '0;
+    speed_i = '{default: SPEED_25G};
+    ttc_i = '1;
+    ct_idle_i = '0;
+    hdr_take_i = '0;
+    hdr_head_i = '0;
+    for (int e = 0; e < NUM_NET_PORTS; e++) last_fire[e] = -100;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       headers[s] = 0;
       results_sent[s] = 0;
@@ -337,7 +567,7 @@ module tb_commit;
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
 
-    for (int phase = 0; phase < 8; phase++) begin
+    for (int phase = 0; phase < 10; phase++) begin
       case (phase)
         0: begin
           p_header = 40;
@@ -388,6 +618,14 @@ module tb_commit;
           p_enq_ready = 5;
           p_disc_ready = 5;
         end
+        8, 9: begin
+          // Sparse traffic, so egress ports are often idle for cut-through
+          p_header = phase == 8 ? 1 : 2;
+          p_result = 90;
+          p_end = 90;
+          p_enq_ready = 90;
+          p_disc_ready = 90;
+        end
         default: begin
           p_header = 70;
           p_result = 80;
@@ -397,7 +635,18 @@ module tb_commit;
         end
       endcase
       p_refuse = phase == 2 ? 80 : 25;
-      repeat (Cycles / 8) begin
+
+      // Cut-through from phase 4 on, with sparse preemptable classes and
+      // mixed speeds
+      ct_on = phase >= 4;
+      p_ct_frame = phase >= 8 ? 90 : 60;
+      p_idle = phase == 6 ? 60 : 90;
+      for (int e = 0; e < NUM_NET_PORTS; e++) begin
+        ct_enable_i[e] = ct_on && chance(90);
+        preempt_i[e] = NUM_CLASSES'($urandom & $urandom & $urandom);
+        speed_i[e] = chance(60) ? SPEED_25G : bj_speed_e'($urandom % 4);
+      end
+      repeat (phase >= 8 ? Cycles / 2 : Cycles / 8) begin
         @(negedge clk_i);
         step();
       end
@@ -422,6 +671,12 @@ module tb_commit;
     check(!disc_valid_o && !enq_valid_o, "outputs busy at idle");
     check(enqueued > 1000 && refused > 100 && discarded > 1000, "too little traffic");
     check(learn_requests > 300, "too few learn requests");
+    check(cuts > 200 && cuts_refused > 10 && cuts_multi > 10 && cuts_bad_end > 10 &&
+          cut_misses > 100, $sformatf(
+          "too little cut-through: %0d cut, %0d refused, %0d multi-port, %0d bad end, %0d missed",
+          cuts, cuts_refused, cuts_multi, cuts_bad_end, cut_misses));
+    $display("tb_commit: %0d cut through, %0d refused, %0d multi-port, %0d ending bad, %0d missed",
+             cuts, cuts_refused, cuts_multi, cuts_bad_end, cut_misses);
     $display("tb_commit: %0d enqueued, %0d refused, %0d discarded, %0d learn requests", enqueued,
              refused, discarded, learn_requests);
     $display("PASS tb_commit: %0d checks", checks);

@@ -1,0 +1,232 @@
+// Cut-through decision of commit. A forwarding result is registered with the
+// conditions that depend only on the result, the configuration and the gate
+// times, and in the next cycle the conditions that change from cycle to cycle
+// (pending frames of the context, idle egress sides, the enqueue port) decide
+// whether it cuts through. A frame that cuts through is enqueued in that cycle
+// with length zero, and every port whose copy is accepted is claimed with the
+// queue manager's answer one cycle later. The result then goes on into the
+// context FIFOs marked cut, so its end record is handled without an enqueue.
+
+`include "bj_assert.svh"
+
+module bj_commit_ct
+  import bj_pkg::*;
+(
+    input  logic                                                  clk_i,
+    input  logic                                                  rst_ni,
+    // Configuration and gate times of the network ports
+    input  logic           [NUM_NET_PORTS-1:0]                    ct_enable_i,
+    input  logic           [NUM_NET_PORTS-1:0][  NUM_CLASSES-1:0] preempt_i,
+    input  bj_speed_e      [NUM_NET_PORTS-1:0]                    speed_i,
+    input  logic           [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0][TTC_W-1:0] ttc_i,
+    input  logic           [NUM_NET_PORTS-1:0]                    ct_idle_i,
+    // Head cells of the express headers, in the order of their results
+    input  logic           [NUM_NET_PORTS-1:0]                    hdr_take_i,
+    input  bj_cell_t       [NUM_NET_PORTS-1:0]                    hdr_head_i,
+    // Results in, and out to the context FIFOs one cycle later
+    input  logic                                                  res_valid_i,
+    input  bj_fwd_res_t                                           res_i,
+    output logic                                                  res_valid_o,
+    output bj_fwd_res_t                                           res_o,
+    input  logic           [  NUM_STREAMS-1:0][ COMMIT_CNT_W-1:0] pending_i,
+    // Enqueue port, shared with stored frames
+    input  logic                                                  enq_ready_i,
+    input  logic                                                  enq_hold_i,
+    input  logic                                                  enq_fire_i,
+    input  logic           [    NUM_PORTS-1:0]                    enq_dest_i,
+    output logic                                                  cut_o,
+    output bj_enq_req_t                                           cut_req_o,
+    input  logic           [    NUM_PORTS-1:0]                    enq_rsp_accept_i,
+    output bj_ct_claim_t   [NUM_NET_PORTS-1:0]                    ct_claim_o
+);
+
+  localparam int HeadDepth = COMMIT_DEPTH;
+  localparam int HeadCountW = $clog2(HeadDepth + 1);
+  localparam int GuardCycles = 16;
+  localparam int GuardW = $clog2(GuardCycles + 1);
+  localparam int MarginNs = 128;
+  localparam int NetW = $clog2(NUM_NET_PORTS);
+
+  // Wire time of a 9,216-octet frame plus the margin, per egress speed
+  function automatic logic [TTC_W-1:0] ttc_needed(input bj_speed_e speed);
+    case (speed)
+      SPEED_1G: return TTC_W'(73_888 + MarginNs);
+      SPEED_2G5: return TTC_W'(29_556 + MarginNs);
+      SPEED_10G: return TTC_W'(7_389 + MarginNs);
+      default: return TTC_W'(2_956 + MarginNs);
+    endcase
+  endfunction
+
+  // Head cells
+  logic [NUM_NET_PORTS-1:0] head_pop;
+  logic [NUM_NET_PORTS-1:0] head_valid;
+  logic [NUM_NET_PORTS-1:0] head_in_ready;
+  bj_cell_t [NUM_NET_PORTS-1:0] head_cell;
+  logic [NUM_NET_PORTS-1:0][HeadCountW-1:0] head_count;
+
+  for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_head
+    assign head_pop[p] = res_valid_i && res_i.stream == stream_of(p, SIDE_EXP);
+
+    bj_fifo #(
+        .WIDTH($bits(bj_cell_t)),
+        .DEPTH(HeadDepth)
+    ) u_head_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (1'b0),
+        .in_valid_i (hdr_take_i[p]),
+        .in_ready_o (head_in_ready[p]),
+        .in_data_i  (hdr_head_i[p]),
+        .out_valid_o(head_valid[p]),
+        .out_ready_i(head_pop[p]),
+        .out_data_o (head_cell[p]),
+        .count_o    (head_count[p])
+    );
+  end
+
+  // Conditions of the result alone
+  logic [PORT_W-1:0] ingress;
+  logic from_express;
+  logic [NUM_NET_PORTS-1:0] port_ok;
+  logic static_ok;
+  bj_cell_t head;
+
+  assign ingress = port_of(res_i.stream);
+  assign from_express = ingress < PORT_W'(NUM_NET_PORTS) && res_i.stream[0] == 1'(SIDE_EXP);
+
+  always_comb begin
+    head = '0;
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      if (head_pop[p]) head = head_cell[p];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      port_ok[p] = !res_i.dest[p] ||
+          (ct_enable_i[p] && !preempt_i[p][res_i.qclass] && speed_i[p] <= speed_i[ingress[NetW-1:0]] &&
+           ttc_i[p][res_i.qclass] >= ttc_needed(speed_i[p]));
+    end
+  end
+
+  assign static_ok = from_express && ct_enable_i[ingress[NetW-1:0]] && res_i.drop == DROP_NONE &&
+      res_i.dest != '0 && !res_i.dest[MGMT_PORT] && !res_i.meter_en && &port_ok;
+
+  // Candidate register
+  logic cand_valid_q;
+  logic cand_ok_q;
+  bj_fwd_res_t cand_res_q;
+  bj_cell_t cand_head_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= 1'b0;
+      cand_ok_q    <= 1'b0;
+    end else begin
+      cand_valid_q <= res_valid_i;
+      cand_ok_q    <= res_valid_i && static_ok;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (res_valid_i) begin
+      cand_res_q  <= res_i;
+      cand_head_q <= head;
+    end
+  end
+
+  // Egress sides enqueued to recently, which ct_idle does not show yet
+  logic [NUM_NET_PORTS-1:0][GuardW-1:0] guard_q;
+  logic [NUM_NET_PORTS-1:0] guard_clear;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_NET_PORTS; p++) begin
+        if (enq_fire_i && enq_dest_i[p]) guard_q[p] <= GuardW'(GuardCycles);
+        else if (guard_q[p] != '0) guard_q[p] <= guard_q[p] - 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_guard
+    assign guard_clear[p] = guard_q[p] == '0;
+  end
+
+  // Decision
+  logic idle_ok;
+  logic pending_ok;
+
+  assign idle_ok = (cand_res_q.dest[NUM_NET_PORTS-1:0] & ~(ct_idle_i & guard_clear)) == '0;
+  assign pending_ok = pending_i[cand_res_q.stream] == '0;
+  assign cut_o = cand_ok_q && idle_ok && pending_ok && enq_ready_i && !enq_hold_i;
+
+  always_comb begin
+    cut_req_o             = '0;
+    cut_req_o.desc.head   = cand_head_q;
+    cut_req_o.desc.stream = cand_res_q.stream;
+    cut_req_o.desc.tag    = cand_res_q.tag;
+    cut_req_o.desc.qclass = cand_res_q.qclass;
+    cut_req_o.desc.aclass = cand_res_q.aclass;
+    cut_req_o.desc.vid    = cand_res_q.vid;
+    cut_req_o.desc.pcp    = cand_res_q.pcp;
+    cut_req_o.desc.reason = cand_res_q.reason;
+    cut_req_o.desc.cut    = 1'b1;
+    cut_req_o.desc.ts_req = cand_res_q.ts_req;
+    cut_req_o.desc.ts_tag = cand_res_q.ts_tag;
+    cut_req_o.dest        = cand_res_q.dest;
+    cut_req_o.edit        = cand_res_q.edit;
+  end
+
+  always_comb begin
+    res_o     = cand_res_q;
+    res_o.cut = cut_o;
+  end
+
+  assign res_valid_o = cand_valid_q;
+
+  // Claims, with the answer
+  logic answer_q;
+  bj_ct_claim_t claim_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_q <= 1'b0;
+    end else begin
+      answer_q <= cut_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cut_o) begin
+      claim_q.valid   <= 1'b1;
+      claim_q.ingress <= port_of(cand_res_q.stream);
+      claim_q.tag     <= cand_res_q.tag;
+      claim_q.max_sdu <= cand_res_q.max_sdu;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      ct_claim_o[p] = claim_q;
+      ct_claim_o[p].valid = answer_q && enq_rsp_accept_i[p];
+    end
+  end
+
+  `BJ_ASSERT(HeadFifoNoOverflow, (hdr_take_i & ~head_in_ready) == '0)
+  `BJ_ASSERT(HeadBeforeResult, (head_pop & ~head_valid) == '0)
+
+  // The receive credit bounds the headers of a context that have no result
+  for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_head_check
+    `BJ_ASSERT(HeadsWithinCredit, 32'(head_count[p]) <= COMMIT_DEPTH)
+  end
+  `BJ_ASSERT(CutFires, cut_o |-> enq_ready_i)
+  `BJ_ASSERT(CutOnlyIdle, cut_o |-> (cand_res_q.dest[NUM_NET_PORTS-1:0] & ~ct_idle_i) == '0)
+  `BJ_ASSERT(CutNetworkOnly, cut_o |-> !cand_res_q.dest[MGMT_PORT])
+  `BJ_ASSERT(ClaimAfterCut, ct_claim_o[0].valid |-> answer_q)
+  `BJ_ASSERT(NoCutBackToBack, cut_o |=> !cut_o || (cand_res_q.dest & $past(cand_res_q.dest)) == '0)
+  `BJ_ASSERT_KNOWN(CutKnown, cut_o)
+  `BJ_ASSERT_KNOWN(ResValidKnown, res_valid_o)
+
+endmodule
