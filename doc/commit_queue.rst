@@ -78,6 +78,39 @@ cycle after the discard push or the answer.
 A unicast stream of good frames leaves at one per cycle. A discard that
 follows an enqueue loses one cycle.
 
+Cut-through decision
+~~~~~~~~~~~~~~~~~~~~
+
+``bj_commit_ct`` sits in front of the context FIFOs. It registers every
+forwarding result together with the conditions that follow from the result,
+the port configuration and the gate times (express ingress, ``CT_ENABLE`` on
+both sides, express class at every egress, no meter, egress no faster than
+ingress, ``ttc`` long enough for 9,216 octets plus 128 ns). In the next cycle
+it adds the conditions that change every cycle: the context's pending count
+is 0, every egress has ``ct_idle_i`` set and no enqueue in the last 16
+cycles, ``enq_ready_i`` is high, and no stored frame's offer is waiting on
+the port. When all hold, the frame cuts through. Its enqueue (``desc.cut`` 1,
+``len`` and ``cells`` 0) takes the enqueue port in that cycle, ahead of the
+frame register, and the result goes into its context FIFO with ``cut`` set.
+Results therefore reach the FIFOs, and the pending counts, one cycle later
+than they leave forwarding.
+
+The result carries no head cell, so we keep the head cell of every express
+header of a network port in a FIFO per port (``hdr_take_i`` and
+``hdr_head_i``, eight entries each, which the receive credit bounds) and pop
+it with the result.
+
+With the answer one cycle later, ``ct_claim_o[e]`` pulses for every port
+whose copy was accepted, and ``stat_o`` counts the frame, as enqueued when a
+copy was accepted and as ``DROP_QUEUE`` otherwise. The answer neither
+retires the frame nor discards anything. A flag per context remembers
+whether a copy was accepted. When the frame's end record reaches the frame
+register, the frame leaves like a discard, without a count. It is discarded
+only when no copy was accepted, since otherwise the copies read and free
+every cell, and it requests learning when a copy was accepted and the frame
+is good. A context has at most one cut-through frame in commit, because a
+frame cuts through only with nothing pending before it.
+
 Queue manager
 -------------
 

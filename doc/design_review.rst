@@ -41,8 +41,9 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
      - A stored frame waits in commit while a later frame of the same context
        and class cuts through ahead of it.
      - Cut-through needs the context's count of frames awaiting commit to be
-       zero. Commit exports that count.
-     - Not built (cut-through)
+       zero, and every egress idle with empty express queues.
+     - ``tb_commit`` (a frame cuts through exactly when every condition
+       holds, pending count included). Top level: not run yet
    * - DR4
      - major
      - After a time step, 72 lists queue on one divider and lists with 32-cycle
@@ -63,7 +64,8 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
        leaves.
      - The header is the first 32 octets, sent at the second beat.
        Cut-through readers take beats from a ring in the ingress context.
-     - Header at the second beat: ``tb_rx_adapter``. Ring: not built
+     - Header at the second beat and the ring of the progress record:
+       ``tb_rx_adapter``. Slow-port latency at the top level: not run yet
    * - DR7
      - critical
      - A broadcast cell read in consecutive slots gets stale counts from the
@@ -104,7 +106,8 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
        becomes the next frame's.
      - Once the header is sent, the frame always writes its head cell, flagged
        last and in error for a runt.
-     - ``tb_rx_adapter`` (runts), ``errors``. Cut-through part: not built
+     - ``tb_rx_adapter`` (runts, and the progress record ending a runt with
+       ``err``), ``errors``. Cut-through runt at the top level: not run yet
    * - R3
      - major
      - After a reset in mid-frame the MAC delivers the tail, which the switch
@@ -133,4 +136,5 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
      - A cut-through decision claims its egress sides at once, and gating
        treats length zero as a maximum-size frame.
      - Selection part: ``tb_tx_port_net`` (unknown length checked as 9,216
-       octets). Cut-through part: not built
+       octets). Decision part: ``tb_commit`` (no port is claimed again
+       within 16 cycles of an enqueue to it). Top level: not run yet

@@ -56,6 +56,22 @@ offered once the check is done, so its row carries the final ``err`` flag. The
 end record and the error statistic follow one cycle after the grant of the
 frame's last cell, which also means every earlier cell write was granted.
 
+Cut-through progress
+--------------------
+
+The express context of a network port also drives ``ct_prog_o``
+(``bj_ct_prog_t``) from ``bj_rx_ct_prog``, for the last frame it started to
+store. Every stored beat goes into a ring of ``CT_RING_BEATS`` (64) beats at
+slot ``n mod 64``, with the cell it is written to. ``cells`` counts the
+frame's write grants, and ``done`` and ``err`` follow the FCS check, or the
+cut for an oversize or truncated frame. ``settled`` is computed against the
+tag shown in the next cycle from the two cell buffers: it is low while a
+buffer holds a closed cell of an earlier frame that is not granted in this
+cycle. Because only two closed cells can wait, every beat of the shown frame
+is in the ring or in a written cell. The record costs nothing in the beat
+path and never holds ``tready`` low. The other contexts drive a zero record.
+See "Cut-through" in ``doc/interface.rst`` for the fields.
+
 End record
 ----------
 

@@ -63,7 +63,9 @@ What the RTL does today:
   commands, 64-bit statistics counters in per-group RAMs with read-modify-write
   pipelines, interrupts, and one egress timestamp FIFO per network port.
 
-Not built yet: express cut-through. Its rules are fixed in `doc/interface.rst`.
+Express cut-through is partly built: the progress record and beat ring of
+the express receive contexts, and the decision, length-zero enqueue and
+claims in commit. Its rules are in `doc/interface.rst`, section "Cut-through".
 
 ## Running the checks
 
@@ -116,9 +118,11 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- Express cut-through is not built, so the cut-through latency target and the
-  cut-through review cases (DR3, R1, R2, the ring of DR6, the claim of R6) are
-  open.
+- The transmit side of cut-through is not wired at the top level yet, so
+  `ct_idle` is held low there and no frame cuts through. The cut-through
+  latency target and the top-level runs of the cut-through review cases (DR3,
+  R1, R2, DR6, R6) are open. The receive record and the commit decision pass
+  their unit tests (`tb_rx_adapter`, `tb_commit`).
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
   reason there. They stay in the suite.
 - `tb_bm_storm`: at 25 Gb/s in aligned storms the first frame read of a side
