@@ -88,10 +88,14 @@ both sides, express class at every egress, no meter, egress no faster than
 ingress, ``ttc`` long enough for 9,216 octets plus 128 ns). In the next cycle
 it adds the conditions that change every cycle: the context's pending count
 is 0, every egress has ``ct_idle_i`` set and no enqueue in the last 16
-cycles, ``enq_ready_i`` is high, and no stored frame's offer is waiting on
-the port. When all hold, the frame cuts through. Its enqueue (``desc.cut`` 1,
-``len`` and ``cells`` 0) takes the enqueue port in that cycle, ahead of the
-frame register, and the result goes into its context FIFO with ``cut`` set.
+cycles, and no offer is waiting on the enqueue port. When all hold, the
+frame cuts through. Its enqueue (``desc.cut`` 1, ``len`` and ``cells`` 0)
+takes the enqueue port from that cycle, ahead of the frame register, and the
+result goes into its context FIFO with ``cut`` set. The decision does not
+look at ``enq_ready_i``, which keeps the queue manager's ready out of the
+request's select path. A request that is not taken waits in a register and
+is offered until it is, and meanwhile the frame register neither enqueues
+nor lets a frame leave.
 Results therefore reach the FIFOs, and the pending counts, one cycle later
 than they leave forwarding.
 
@@ -100,7 +104,7 @@ header of a network port in a FIFO per port (``hdr_take_i`` and
 ``hdr_head_i``, eight entries each, which the receive credit bounds) and pop
 it with the result.
 
-With the answer one cycle later, ``ct_claim_o[e]`` pulses for every port
+With the answer one cycle after the handshake, ``ct_claim_o[e]`` pulses for every port
 whose copy was accepted, and ``stat_o`` counts the frame, as enqueued when a
 copy was accepted and as ``DROP_QUEUE`` otherwise. The answer neither
 retires the frame nor discards anything. A flag per context remembers

@@ -1016,8 +1016,8 @@ hold in that cycle, with ``i`` its ingress port, ``c`` its queue class and
   9,216-octet frame: ``W + 128 <= ttc[c]``, with ``W`` the wire time of
   "Length-aware gating" for ``L'`` = 9,216 and ``ttc[c]`` as presented to
   commit in cycle ``t``,
-* the queue manager is ready for an enqueue (``enq_ready``) and no stored
-  frame's enqueue is waiting on it from an earlier cycle.
+* no enqueue request, stored or cut-through, is waiting for the queue
+  manager from an earlier cycle.
 
 The wire times are fixed per speed:
 
@@ -1058,13 +1058,16 @@ or staged at the egress, which fails the idle condition.
 Enqueue and claims
 ~~~~~~~~~~~~~~~~~~
 
-A frame that cuts through is offered to the queue manager in the decision
-cycle, ahead of any stored frame, and the handshake happens in that cycle.
+A frame that cuts through is offered to the queue manager from the decision
+cycle, ahead of any stored frame, and stays offered until it is taken. While
+it waits, nothing else is enqueued, so its egress sides stay idle (a change
+of ``PORT_PREEMPT`` in that window is the exception and is not checked).
 The descriptor carries ``cut`` = 1, ``len`` = 0, ``cells`` = 0, ``head`` the
 frame's head cell (from the header record), ``second`` 0, and the other
 fields as for a stored frame. The usual queue thresholds apply, with 0 cells.
 
-In the next cycle, together with the queue manager's answer, commit pulses
+In the cycle after the handshake, together with the queue manager's answer,
+commit pulses
 ``ct_claim[e]`` (``bj_ct_claim_t``) for every port ``e`` whose copy was
 accepted. The claim carries the ingress port, the frame's tag and the frame's
 ``max_sdu`` (0 for no limit). A refused copy is never claimed. From the

@@ -65,6 +65,7 @@ module bj_commit
   logic ct_res_valid;
   bj_fwd_res_t ct_res;
   logic cut;
+  logic cut_wait;
   bj_enq_req_t cut_req;
   logic normal_valid;
   logic normal_hold_q;
@@ -91,6 +92,7 @@ module bj_commit
       .enq_dest_i      (enq_req_o.dest),
       .cut_o           (cut),
       .cut_req_o       (cut_req),
+      .cut_wait_o      (cut_wait),
       .enq_rsp_accept_i(enq_rsp_accept_i),
       .ct_claim_o      (ct_claim_o)
   );
@@ -344,7 +346,7 @@ module bj_commit
       normal_hold_q <= 1'b0;
     end else begin
       answer_due_q  <= enq_fire;
-      answer_cut_q  <= cut;
+      answer_cut_q  <= cut && enq_ready_i;
       normal_hold_q <= normal_valid && !cut && !enq_ready_i;
     end
   end
@@ -410,7 +412,7 @@ module bj_commit
   // end of a cut-through frame leaves the same way, and its cells are
   // discarded only when no copy was accepted.
   assign frame_discard = frame_valid_q && (frame_cause != DROP_NONE || frame_res_q.cut) &&
-      !answer_due_q && disc_in_ready;
+      !answer_due_q && !cut_wait && disc_in_ready;
   assign cut_end = frame_discard && frame_res_q.cut;
   assign cut_learn = cut_end && cut_sent_q[frame_res_q.stream] && frame_cause == DROP_NONE &&
       frame_res_q.learn;

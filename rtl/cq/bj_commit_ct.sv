@@ -1,11 +1,12 @@
 // Cut-through decision of commit. A forwarding result is registered with the
 // conditions that depend only on the result, the configuration and the gate
 // times, and in the next cycle the conditions that change from cycle to cycle
-// (pending frames of the context, idle egress sides, the enqueue port) decide
-// whether it cuts through. A frame that cuts through is enqueued in that cycle
-// with length zero, and every port whose copy is accepted is claimed with the
-// queue manager's answer one cycle later. The result then goes on into the
-// context FIFOs marked cut, so its end record is handled without an enqueue.
+// (pending frames of the context, idle egress sides, a free enqueue port)
+// decide whether it cuts through. A frame that cuts through is offered for
+// enqueue from that cycle with length zero, and every port whose copy is
+// accepted is claimed with the queue manager's answer one cycle after the
+// handshake. The result goes on into the context FIFOs marked cut, so its end
+// record is handled without an enqueue.
 
 `include "bj_assert.svh"
 
@@ -36,6 +37,7 @@ module bj_commit_ct
     input  logic           [    NUM_PORTS-1:0]                    enq_dest_i,
     output logic                                                  cut_o,
     output bj_enq_req_t                                           cut_req_o,
+    output logic                                                  cut_wait_o,
     input  logic           [    NUM_PORTS-1:0]                    enq_rsp_accept_i,
     output bj_ct_claim_t   [NUM_NET_PORTS-1:0]                    ct_claim_o
 );
@@ -154,34 +156,69 @@ module bj_commit_ct
     assign guard_clear[p] = guard_q[p] == '0;
   end
 
-  // Decision
+  // Decision. It does not look at the queue manager's ready, which keeps
+  // that signal out of the enqueue request's select. A cut-through request
+  // that is not taken waits in a register, and meanwhile nothing else is
+  // enqueued, so its egress sides stay idle.
   logic idle_ok;
   logic pending_ok;
+  logic cut_new;
+  logic wait_q;
+  bj_enq_req_t new_req;
+  bj_enq_req_t wait_req_q;
+  bj_ct_claim_t new_claim;
+  bj_ct_claim_t wait_claim_q;
 
   assign idle_ok = (cand_res_q.dest[NUM_NET_PORTS-1:0] & ~(ct_idle_i & guard_clear)) == '0;
   assign pending_ok = pending_i[cand_res_q.stream] == '0;
-  assign cut_o = cand_ok_q && idle_ok && pending_ok && enq_ready_i && !enq_hold_i;
+  assign cut_new = cand_ok_q && idle_ok && pending_ok && !enq_hold_i && !wait_q;
 
   always_comb begin
-    cut_req_o             = '0;
-    cut_req_o.desc.head   = cand_head_q;
-    cut_req_o.desc.stream = cand_res_q.stream;
-    cut_req_o.desc.tag    = cand_res_q.tag;
-    cut_req_o.desc.qclass = cand_res_q.qclass;
-    cut_req_o.desc.aclass = cand_res_q.aclass;
-    cut_req_o.desc.vid    = cand_res_q.vid;
-    cut_req_o.desc.pcp    = cand_res_q.pcp;
-    cut_req_o.desc.reason = cand_res_q.reason;
-    cut_req_o.desc.cut    = 1'b1;
-    cut_req_o.desc.ts_req = cand_res_q.ts_req;
-    cut_req_o.desc.ts_tag = cand_res_q.ts_tag;
-    cut_req_o.dest        = cand_res_q.dest;
-    cut_req_o.edit        = cand_res_q.edit;
+    new_req             = '0;
+    new_req.desc.head   = cand_head_q;
+    new_req.desc.stream = cand_res_q.stream;
+    new_req.desc.tag    = cand_res_q.tag;
+    new_req.desc.qclass = cand_res_q.qclass;
+    new_req.desc.aclass = cand_res_q.aclass;
+    new_req.desc.vid    = cand_res_q.vid;
+    new_req.desc.pcp    = cand_res_q.pcp;
+    new_req.desc.reason = cand_res_q.reason;
+    new_req.desc.cut    = 1'b1;
+    new_req.desc.ts_req = cand_res_q.ts_req;
+    new_req.desc.ts_tag = cand_res_q.ts_tag;
+    new_req.dest        = cand_res_q.dest;
+    new_req.edit        = cand_res_q.edit;
   end
 
   always_comb begin
+    new_claim.valid   = 1'b1;
+    new_claim.ingress = port_of(cand_res_q.stream);
+    new_claim.tag     = cand_res_q.tag;
+    new_claim.max_sdu = cand_res_q.max_sdu;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= 1'b0;
+    end else begin
+      wait_q <= cut_o && !enq_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cut_new) begin
+      wait_req_q   <= new_req;
+      wait_claim_q <= new_claim;
+    end
+  end
+
+  assign cut_o = cut_new || wait_q;
+  assign cut_req_o = wait_q ? wait_req_q : new_req;
+  assign cut_wait_o = wait_q;
+
+  always_comb begin
     res_o     = cand_res_q;
-    res_o.cut = cut_o;
+    res_o.cut = cut_new;
   end
 
   assign res_valid_o = cand_valid_q;
@@ -194,17 +231,12 @@ module bj_commit_ct
     if (!rst_ni) begin
       answer_q <= 1'b0;
     end else begin
-      answer_q <= cut_o;
+      answer_q <= cut_o && enq_ready_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (cut_o) begin
-      claim_q.valid   <= 1'b1;
-      claim_q.ingress <= port_of(cand_res_q.stream);
-      claim_q.tag     <= cand_res_q.tag;
-      claim_q.max_sdu <= cand_res_q.max_sdu;
-    end
+    if (cut_o && enq_ready_i) claim_q <= wait_q ? wait_claim_q : new_claim;
   end
 
   always_comb begin
@@ -221,11 +253,12 @@ module bj_commit_ct
   for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_head_check
     `BJ_ASSERT(HeadsWithinCredit, 32'(head_count[p]) <= COMMIT_DEPTH)
   end
-  `BJ_ASSERT(CutFires, cut_o |-> enq_ready_i)
-  `BJ_ASSERT(CutOnlyIdle, cut_o |-> (cand_res_q.dest[NUM_NET_PORTS-1:0] & ~ct_idle_i) == '0)
-  `BJ_ASSERT(CutNetworkOnly, cut_o |-> !cand_res_q.dest[MGMT_PORT])
+  `BJ_ASSERT(CutOnlyIdle, cut_new |-> (cand_res_q.dest[NUM_NET_PORTS-1:0] & ~ct_idle_i) == '0)
+  `BJ_ASSERT(CutNetworkOnly, cut_o |-> !cut_req_o.dest[MGMT_PORT])
+  `BJ_ASSERT(WaitHoldsRequest, wait_q |-> !cut_new)
   `BJ_ASSERT(ClaimAfterCut, ct_claim_o[0].valid |-> answer_q)
-  `BJ_ASSERT(NoCutBackToBack, cut_o |=> !cut_o || (cand_res_q.dest & $past(cand_res_q.dest)) == '0)
+  `BJ_ASSERT(NoCutBackToBack, cut_o && enq_ready_i |=> !cut_new ||
+                              (cand_res_q.dest & $past(cut_req_o.dest)) == '0)
   `BJ_ASSERT_KNOWN(CutKnown, cut_o)
   `BJ_ASSERT_KNOWN(ResValidKnown, res_valid_o)
 

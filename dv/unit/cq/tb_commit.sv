@@ -348,20 +348,27 @@ module tb_commit;
     if (frames[cand_stream].size() == 0) return 1'b0;
     f = frames[cand_stream][0];
     if (f.res.tag != cand_tag) return 1'b0;
-    ok = enq_ready_i && !last_enq_valid;
+    ok = !last_enq_valid;
     for (int e = 0; e < NUM_NET_PORTS; e++) begin
       if (f.res.dest[e] && (!ct_idle_i[e] || cycle - last_fire[e] < 17)) ok = 1'b0;
     end
     return ok;
   endfunction
 
-  // A cut-through enqueue against the model
+
   task automatic check_cut(int s, int k);
     frame_t f = frames[s][k];
     bj_desc_t want;
-    check(cand_valid && cand_stream == s, "cut-through enqueue without a result last cycle");
-    check(cut_expected(), "cut-through enqueue while a condition fails");
-    check(enq_ready_i, "cut-through enqueue offered without ready");
+    if (cut_waiting) begin
+      check(f.res.tag == enq_req_o.desc.tag, "held cut-through request lost its frame");
+    end else begin
+      check(cand_valid && cand_stream == s, "cut-through enqueue without a result last cycle");
+      check(cut_expected(), "cut-through enqueue while a condition fails");
+    end
+    if (!enq_ready_i) begin
+      cut_waiting = 1'b1;
+      cut_waits++;
+    end
     want = '0;
     want.head = f.head;
     want.stream = f.res.stream;
@@ -377,6 +384,8 @@ module tb_commit;
     check(enq_req_o.desc == want, "cut-through descriptor differs");
     check(enq_req_o.dest == f.res.dest && enq_req_o.edit == f.res.edit,
           "cut-through dest or edit differs");
+    if (!enq_ready_i) return;
+    cut_waiting = 1'b0;
     frames[s][k].issued = 1'b1;
     frames[s][k].cut = 1'b1;
     answer_mask = chance(p_refuse / 2) ? '0 : (f.res.dest & NUM_PORTS'($urandom));
@@ -393,6 +402,8 @@ module tb_commit;
   // Everything happens at the falling edge: outputs are settled and the
   // inputs driven here are sampled at the next rising edge.
   bit retire_was_cut;
+  bit cut_waiting = 1'b0;
+  int cut_waits = 0;
 
   task automatic step();
     bit answer_now;
@@ -461,7 +472,11 @@ module tb_commit;
 
     // Inputs of this cycle's decision, then its outputs once settled
     enq_ready_i = chance(p_enq_ready);
-    for (int e = 0; e < NUM_NET_PORTS; e++) ct_idle_i[e] = chance(p_idle);
+    // A side stays idle while nothing is enqueued to it, which is the case
+    // while a cut-through request waits
+    for (int e = 0; e < NUM_NET_PORTS; e++) begin
+      ct_idle_i[e] = chance(p_idle) || (cut_waiting && last_enq_req.dest[e]);
+    end
     #0.2;
 
     // Claims, with the answer to a cut-through enqueue
@@ -675,6 +690,7 @@ module tb_commit;
           cut_misses > 100, $sformatf(
           "too little cut-through: %0d cut, %0d refused, %0d multi-port, %0d bad end, %0d missed",
           cuts, cuts_refused, cuts_multi, cuts_bad_end, cut_misses));
+    check(cut_waits > 10, "no cut-through request waited for the queue manager");
     $display("tb_commit: %0d cut through, %0d refused, %0d multi-port, %0d ending bad, %0d missed",
              cuts, cuts_refused, cuts_multi, cuts_bad_end, cut_misses);
     $display("tb_commit: %0d enqueued, %0d refused, %0d discarded, %0d learn requests", enqueued,
