@@ -611,7 +611,9 @@ package bj_pkg;
   // CT_RING_BEATS while beats - CT_RING_BEATS <= n < beats. cells counts the
   // frame's cells whose bank write has completed. done marks the last beat
   // received, and err with done marks a frame that must leave stomped
-  // (tuser, FCS, runt, truncated or oversize).
+  // (tuser, FCS, runt, truncated or oversize). settled marks every cell of
+  // every earlier frame of the context written (of every frame, while active
+  // is low).
   typedef struct packed {
     logic                            active;
     logic [TAG_W-1:0]                tag;
@@ -619,6 +621,7 @@ package bj_pkg;
     logic [FRAME_CELLS_W-1:0]        cells;
     logic                            done;
     logic                            err;
+    logic                            settled;
     bj_ct_beat_t [CT_RING_BEATS-1:0] ring;
   } bj_ct_prog_t;
 
