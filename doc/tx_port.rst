@@ -322,7 +322,8 @@ low while ``hold_req_o`` is high, so that no preemptable frame starts under a
 hold.
 
 ``tuser`` is set on the last beat when the head row has ``err`` set. The FCS
-is not inverted yet.
+of a stored frame is not inverted, but that of a stomped cut-through frame is
+(see below).
 
 Frame start and express delay
 -----------------------------
@@ -382,6 +383,52 @@ inter-frame gap:
 
 These figures hold with queue heads refilled 3 cycles after a pop and bank
 grants 0 to 2 cycles late, on either side.
+
+Cut-through
+-----------
+
+On a network port the express side also has a cut-through reader
+(``bj_tx_ct_reader``). It takes the claim from commit, and from then on
+registers the progress record of the claimed ingress context once per cycle
+(an 8:1 choice of ``ct_prog_i`` by the claim's ingress port). The claimed
+frame's descriptor has ``cut`` set and stages nothing, so its entry is staged
+as soon as it is popped. While the claim is outstanding, ``bj_tx_port`` hides
+every express class whose front entry is not a cut-through descriptor from the
+selection, so no stored express frame can start on the claimed side.
+
+When the claimed frame is selected, the fetcher stays idle and the editor takes
+its raw beats from the reader instead. The reader fills a four-beat queue in
+beat order, one beat per cycle, from the ring when the beat is still there
+and from the head of its four-row FIFO otherwise. The ring goes first, so a
+slow frame never needs a bank row. A beat from the ring is only taken once
+the next beat is in the ring or the record shows ``done``, and a beat leaves
+the queue only with the next one behind it or as the last. The editor
+therefore learns the frame's length, and whether it is stomped, no later than
+with the raw beat before the last.
+
+The reader issues one read per cell, in order, as soon as the cell's write has
+completed and the row FIFO has room for the row (counting reads in flight).
+Cell 0 comes from ``desc.head``. Later addresses come from the ring, when a
+beat of that cell is there, or from ``next1`` of the previous row. The reads
+share the express read stream with the side reader through
+``bj_tx_ct_rdmux``, which gives the cut-through reader the stream unless the
+side reader's request is already waiting, and routes the responses back by a
+shift register of owners. A row whose beats have already gone out from the
+ring is dropped. The claim ends once every beat has gone to the editor, every
+cell has been read and every response has come back.
+
+The editor treats a cut-through frame as edited, whatever its edit, so it
+always computes the FCS. It starts with the largest length (0x3FFF octets)
+and, on the raw beat that first shows the length, subtracts the difference
+from its remaining body and real octet counts. For a popped tag the body
+length of a frame below 68 octets is the 60-octet pad. A stomped frame has
+``err`` on its last body beat, which sets ``tuser`` on the last beat and
+leaves the FCS register uncomplemented, so the complement of the good FCS
+goes out.
+
+``ct_idle_o`` is registered from: no claim outstanding or arriving, the
+express side not busy, and no express class with a queue head or a popped
+frame.
 
 Management port
 ---------------

@@ -466,6 +466,15 @@ module bj_tsn_switch
   // Transmit ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tx
     logic preempt_active;
+    bj_ct_claim_t ct_claim_off;
+    bj_ct_prog_t [NUM_NET_PORTS-1:0] ct_prog_off;
+    logic unused_ct_idle;
+
+    // Cut-through inputs stay quiet until commit drives them
+    always_comb begin
+      ct_claim_off = '0;
+      for (int i = 0; i < NUM_NET_PORTS; i++) ct_prog_off[i] = '0;
+    end
 
     if (p < NUM_NET_PORTS) begin : g_net
       assign preempt_active = preempt_active_i[p];
@@ -499,7 +508,10 @@ module bj_tsn_switch
         .tx_host_o       (tx_host[2*p+:NUM_SIDES]),
         .exp_eligible_o  (exp_eligible[p]),
         .tx_stat_o       (tx_stat[2*p+:NUM_SIDES]),
-        .ts_evt_o        (ts_evt[p])
+        .ts_evt_o        (ts_evt[p]),
+        .ct_claim_i      (ct_claim_off),
+        .ct_prog_i       (ct_prog_off),
+        .ct_idle_o       (unused_ct_idle)
     );
   end
 

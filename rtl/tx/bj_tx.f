@@ -6,6 +6,8 @@ rtl/tx/bj_tx_stage.sv
 rtl/tx/bj_tx_reader.sv
 rtl/tx/bj_tx_fetch.sv
 rtl/tx/bj_tx_editor.sv
+rtl/tx/bj_tx_ct_rdmux.sv
+rtl/tx/bj_tx_ct_reader.sv
 rtl/tx/bj_tx_adapter.sv
 rtl/tx/bj_tx_port.sv
 rtl/tx/bj_tx_gearbox.sv

@@ -3,7 +3,9 @@
 // fetcher and editor. A side is busy from the cycle its frame is selected
 // until the last beat is taken, but it opens for the next selection once only
 // that last beat is left in the output register. The preemptable side keeps
-// the first beat of a frame back while the hold request is high.
+// the first beat of a frame back while the hold request is high. On a network
+// port the express side also has a cut-through reader, which shares the
+// side's read stream and feeds the editor in place of the fetcher.
 
 `include "bj_assert.svh"
 
@@ -17,6 +19,11 @@ module bj_tx_adapter
     input  logic                             init_done_i,
     input  logic           [NUM_CLASSES-1:0] preempt_i,
     input  logic                             hold_req_i,
+    input  bj_speed_e                        speed_i,
+    // Cut-through claim and the progress of every express receive context
+    input  bj_ct_claim_t                     ct_claim_i,
+    input  bj_ct_prog_t    [NUM_NET_PORTS-1:0] ct_prog_i,
+    output logic                             ct_claimed_o,
     input  logic           [NUM_CLASSES-1:0] head_valid_i,
     input  bj_desc_t       [NUM_CLASSES-1:0] head_desc_i,
     output logic           [NUM_CLASSES-1:0] pop_o,
@@ -94,6 +101,31 @@ module bj_tx_adapter
   logic [NUM_SIDES-1:0] prev;
   logic [NUM_SIDES-1:0] first_out;
 
+  // Cut-through
+  logic [NUM_SIDES-1:0] cut_start;
+  logic [NUM_SIDES-1:0] plain_start;
+  logic [NUM_SIDES-1:0] ct_sel;
+  logic [NUM_SIDES-1:0] ct_mode_q;
+  logic [NUM_SIDES-1:0] side_rd_valid;
+  logic [NUM_SIDES-1:0] side_rd_ready;
+  bj_rd_req_t [NUM_SIDES-1:0] side_rd_req;
+  logic [NUM_SIDES-1:0] side_rsp_valid;
+  logic ct_beat_valid;
+  logic ct_beat_ready;
+  bj_beat_t ct_beat;
+  logic ct_beat_first;
+  logic [31:0] ct_beat_peek;
+  logic ct_end_valid;
+  logic [LEN_W-1:0] ct_end_len;
+  logic ct_end_stomp;
+  logic [NUM_SIDES-1:0] ed_beat_valid;
+  bj_beat_t [NUM_SIDES-1:0] ed_beat;
+  logic [NUM_SIDES-1:0] ed_beat_first;
+  logic [NUM_SIDES-1:0][31:0] ed_beat_peek;
+  logic [NUM_SIDES-1:0] ed_head_err;
+  logic [NUM_SIDES-1:0] ed_end_valid;
+  logic [NUM_SIDES-1:0] fetch_ready;
+
   assign block_first[SIDE_EXP] = 1'b0;
   assign block_first[SIDE_PRE] = hold_req_i;
 
@@ -129,11 +161,14 @@ module bj_tx_adapter
 
   for (genvar s = 0; s < NUM_SIDES; s++) begin : g_side
     assign start_desc[s] = front_desc[start_class_i[s]];
+    assign cut_start[s] = start_i[s] && start_desc[s].cut;
+    assign plain_start[s] = start_i[s] && !start_desc[s].cut;
+    assign ct_sel[s] = start_i[s] ? start_desc[s].cut : ct_mode_q[s];
 
     bj_tx_reader u_reader (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
-        .start_i          (start_i[s]),
+        .start_i          (plain_start[s]),
         .start_desc_i     (start_desc[s]),
         .start_next1_i    (next1[start_class_i[s]]),
         .start_next2_i    (next2[start_class_i[s]]),
@@ -144,10 +179,10 @@ module bj_tx_adapter
         .stage_rsp_valid_o(stage_rsp_valid[s]),
         .stage_rsp_tag_o  (stage_rsp_tag[s]),
         .stage_rsp_row_o  (stage_rsp_row[s]),
-        .rd_valid_o       (rd_valid_o[s]),
-        .rd_ready_i       (rd_ready_i[s]),
-        .rd_req_o         (rd_req_o[s]),
-        .rd_rsp_valid_i   (rd_rsp_valid_i[s]),
+        .rd_valid_o       (side_rd_valid[s]),
+        .rd_ready_i       (side_rd_ready[s]),
+        .rd_req_o         (side_rd_req[s]),
+        .rd_rsp_valid_i   (side_rsp_valid[s]),
         .rd_rsp_row_i     (rd_rsp_row_i[s]),
         .cell_valid_o     (cell_valid[s]),
         .cell_ready_i     (cell_ready[s]),
@@ -157,7 +192,7 @@ module bj_tx_adapter
     bj_tx_fetch u_fetch (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .start_i      (start_i[s]),
+        .start_i      (plain_start[s]),
         .start_class_i(start_class_i[s]),
         .start_entry_i(front[start_class_i[s]]),
         .start_cells_i(start_desc[s].cells),
@@ -170,7 +205,7 @@ module bj_tx_adapter
         .cell_ready_o (cell_ready[s]),
         .cell_row_i   (cell_row[s]),
         .beat_valid_o (beat_valid[s]),
-        .beat_ready_i (beat_ready[s]),
+        .beat_ready_i (fetch_ready[s]),
         .beat_o       (beat[s]),
         .beat_first_o (beat_first[s]),
         .need_peek_i  (need_peek[s]),
@@ -187,13 +222,16 @@ module bj_tx_adapter
         .start_len_i  (start_desc[s].len),
         .start_vid_i  (start_desc[s].vid),
         .start_pcp_i  (start_desc[s].pcp),
-        .head_err_i   (head_err[s]),
+        .start_ct_i   (cut_start[s]),
+        .head_err_i   (ed_head_err[s]),
+        .end_valid_i  (ed_end_valid[s]),
+        .end_len_i    (ct_end_len),
         .block_first_i(block_first[s]),
-        .beat_valid_i (beat_valid[s]),
+        .beat_valid_i (ed_beat_valid[s]),
         .beat_ready_o (beat_ready[s]),
-        .beat_i       (beat[s]),
-        .beat_first_i (beat_first[s]),
-        .beat_peek_i  (beat_peek[s]),
+        .beat_i       (ed_beat[s]),
+        .beat_first_i (ed_beat_first[s]),
+        .beat_peek_i  (ed_beat_peek[s]),
         .need_peek_o  (need_peek[s]),
         .tx_valid_o   (tx_valid_o[s]),
         .tx_ready_i   (tx_ready_i[s]),
@@ -229,11 +267,95 @@ module bj_tx_adapter
       assign tx_host_o[s] = '0;
     end
 
+    // Editor input, from the fetcher or the cut-through reader
+    assign fetch_ready[s] = beat_ready[s] && !ct_sel[s];
+    // A cut-through beat waits out the start cycle, which the editor spends loading
+    assign ed_beat_valid[s] = ct_sel[s] ? ct_beat_valid && s == SIDE_EXP && !start_i[s]
+        : beat_valid[s];
+    assign ed_beat[s] = ct_sel[s] ? ct_beat : beat[s];
+    assign ed_beat_first[s] = ct_sel[s] ? ct_beat_first : beat_first[s];
+    assign ed_beat_peek[s] = ct_sel[s] ? ct_beat_peek : beat_peek[s];
+    assign ed_head_err[s] = ct_sel[s] ? ct_end_stomp : head_err[s];
+    assign ed_end_valid[s] = ct_sel[s] && ct_end_valid && s == SIDE_EXP;
+
     assign open_o[s] = !busy_q[s] || tail[s];
 
     `BJ_ASSERT(AdapterStartOpen, start_i[s] |-> open_o[s])
     `BJ_ASSERT(AdapterTailBusy, tail[s] |-> busy_q[s])
     `BJ_ASSERT(AdapterDoneBusy, done[s] |-> busy_q[s])
+  end
+
+  // Cut-through reader on the express side of a network port
+  assign ct_beat_ready = beat_ready[SIDE_EXP] && ct_sel[SIDE_EXP] && !start_i[SIDE_EXP];
+
+  if (PORT == MGMT_PORT) begin : g_no_ct
+    logic unused_ct;
+    assign unused_ct = ^{ct_claim_i, ct_prog_i, speed_i, ct_beat_ready};
+    assign rd_valid_o = side_rd_valid;
+    assign side_rd_ready = rd_ready_i;
+    assign rd_req_o = side_rd_req;
+    assign side_rsp_valid = rd_rsp_valid_i;
+    assign ct_beat_valid = 1'b0;
+    assign ct_beat = '0;
+    assign ct_beat_first = 1'b0;
+    assign ct_beat_peek = '0;
+    assign ct_end_valid = 1'b0;
+    assign ct_end_len = '0;
+    assign ct_end_stomp = 1'b0;
+    assign ct_claimed_o = 1'b0;
+
+    `BJ_ASSERT(AdapterCutNetwork, !cut_start[SIDE_EXP])
+  end else begin : g_ct
+    logic ct_rd_valid;
+    logic ct_rd_ready;
+    bj_rd_req_t ct_rd_req;
+    logic ct_rsp_valid;
+
+    bj_tx_ct_reader u_ct_reader (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .speed_i       (speed_i),
+        .claim_i       (ct_claim_i),
+        .prog_i        (ct_prog_i),
+        .start_i       (cut_start[SIDE_EXP]),
+        .start_desc_i  (start_desc[SIDE_EXP]),
+        .rd_valid_o    (ct_rd_valid),
+        .rd_ready_i    (ct_rd_ready),
+        .rd_req_o      (ct_rd_req),
+        .rd_rsp_valid_i(ct_rsp_valid),
+        .rd_rsp_row_i  (rd_rsp_row_i[SIDE_EXP]),
+        .beat_valid_o  (ct_beat_valid),
+        .beat_ready_i  (ct_beat_ready),
+        .beat_o        (ct_beat),
+        .beat_first_o  (ct_beat_first),
+        .beat_peek_o   (ct_beat_peek),
+        .end_valid_o   (ct_end_valid),
+        .end_len_o     (ct_end_len),
+        .end_stomp_o   (ct_end_stomp),
+        .claimed_o     (ct_claimed_o)
+    );
+
+    bj_tx_ct_rdmux u_ct_rdmux (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .side_valid_i    (side_rd_valid[SIDE_EXP]),
+        .side_ready_o    (side_rd_ready[SIDE_EXP]),
+        .side_req_i      (side_rd_req[SIDE_EXP]),
+        .side_rsp_valid_o(side_rsp_valid[SIDE_EXP]),
+        .ct_valid_i      (ct_rd_valid),
+        .ct_ready_o      (ct_rd_ready),
+        .ct_req_i        (ct_rd_req),
+        .ct_rsp_valid_o  (ct_rsp_valid),
+        .rd_valid_o      (rd_valid_o[SIDE_EXP]),
+        .rd_ready_i      (rd_ready_i[SIDE_EXP]),
+        .rd_req_o        (rd_req_o[SIDE_EXP]),
+        .rd_rsp_valid_i  (rd_rsp_valid_i[SIDE_EXP])
+    );
+
+    assign rd_valid_o[SIDE_PRE] = side_rd_valid[SIDE_PRE];
+    assign side_rd_ready[SIDE_PRE] = rd_ready_i[SIDE_PRE];
+    assign rd_req_o[SIDE_PRE] = side_rd_req[SIDE_PRE];
+    assign side_rsp_valid[SIDE_PRE] = rd_rsp_valid_i[SIDE_PRE];
   end
 
   // Side state
@@ -245,6 +367,7 @@ module bj_tx_adapter
       prev_class_q  <= '0;
       desc_q        <= '0;
       exp_pending_q <= 1'b0;
+      ct_mode_q     <= '0;
     end else begin
       for (int s = 0; s < NUM_SIDES; s++) begin
         if (start_i[s]) begin
@@ -255,6 +378,10 @@ module bj_tx_adapter
         end else if (done[s]) begin
           busy_q[s] <= 1'b0;
         end
+
+        if (start_i[s]) ct_mode_q[s] <= start_desc[s].cut;
+        else if (ct_sel[s] && ed_beat_valid[s] && beat_ready[s] && ed_beat[s].last)
+          ct_mode_q[s] <= 1'b0;
 
         if (start_i[s]) flight_q[s] <= 1'b1;
         else if (frame_end[s]) flight_q[s] <= 1'b0;
@@ -281,5 +408,6 @@ module bj_tx_adapter
   `BJ_ASSERT(AdapterNoPreOfferUnderHold, tx_first_o[SIDE_PRE] |-> !hold_req_i)
   `BJ_ASSERT(AdapterFlightBusy, (flight_q & ~busy_q) == '0)
   `BJ_ASSERT(AdapterPendingBusy, exp_pending_q |-> busy_q[SIDE_EXP])
+  `BJ_ASSERT(AdapterCutExpress, !cut_start[SIDE_PRE])
 
 endmodule

@@ -4,7 +4,10 @@
 // octets of the next beat, and a popped frame is padded to 60 octets. The CRC
 // stage runs one flat XOR tree per beat, and the FCS stage behind it appends
 // the new FCS, which can take one beat more than the body. Unedited frames
-// pass through with their own FCS.
+// pass through with their own FCS. A cut-through frame starts with an unknown
+// length, counted as the largest one, and its counts are corrected by the
+// true length, which arrives at the latest with the raw beat before the last.
+// Its FCS is always computed, and complemented when the frame is stomped.
 
 `include "bj_assert.svh"
 
@@ -19,7 +22,11 @@ module bj_tx_editor
     input  logic     [LEN_W-1:0] start_len_i,
     input  logic     [VID_W-1:0] start_vid_i,
     input  logic     [PCP_W-1:0] start_pcp_i,
+    input  logic                 start_ct_i,
     input  logic                 head_err_i,
+    // Length of a cut-through frame, with this raw beat or the next the last
+    input  logic                 end_valid_i,
+    input  logic     [LEN_W-1:0] end_len_i,
     // Keeps the first beat of a frame from being offered
     input  logic                 block_first_i,
     // Raw beats
@@ -49,6 +56,7 @@ module bj_tx_editor
   localparam int OctetW = $clog2(KEEP_W + 1);
   localparam int WordW = DATA_W / 4;
   localparam logic [LEN_W-1:0] PopPadBelow = LEN_W'(PAD_OCTETS + 8);
+  localparam logic [LEN_W-1:0] LenUnknown = '1;
 
   // Frame settings
   bj_edit_e edit_q;
@@ -56,6 +64,8 @@ module bj_tx_editor
   logic [PCP_W-1:0] pcp_q;
   logic [LEN_W-1:0] rem_q;
   logic [LEN_W-1:0] real_q;
+  logic ct_q;
+  logic len_known_q;
   logic [WordW-1:0] prev_q;
   logic first_pending_q;
   logic raw_end_q;
@@ -95,11 +105,17 @@ module bj_tx_editor
   logic edited;
   logic [DATA_W-1:0] shaped;
   logic [LEN_W-1:0] real_limit;
+  logic [LEN_W-1:0] start_length;
   bj_beat_t emit_beat;
   logic [OctetW-1:0] emit_count;
   logic [LEN_W-1:0] rem_next;
   logic [LEN_W-1:0] real_next;
   logic [15:0] tci;
+  logic len_fix;
+  logic [LEN_W-1:0] rem_fix;
+  logic [LEN_W-1:0] real_fix;
+  logic [LEN_W-1:0] rem_cur;
+  logic [LEN_W-1:0] real_cur;
 
   logic c_load;
   logic c_free;
@@ -110,6 +126,7 @@ module bj_tx_editor
   logic [31:0] short_carry;
   logic [31:0] short_crc;
   logic beat_full;
+  logic stomp_end;
 
   logic out_free;
   logic out_fire;
@@ -122,12 +139,21 @@ module bj_tx_editor
   bj_beat_t fcs_spill;
   logic fcs_spills;
 
-  assign edited = edit_q != EDIT_KEEP;
+  assign edited = edit_q != EDIT_KEEP || ct_q;
+  assign start_length = start_ct_i ? LenUnknown : start_len_i;
   assign tci = {pcp_q, 1'b0, vid_q};
   assign s1_free = !s1_valid_q || c_load;
   assign beat_ready_o = s1_free;
   assign raw_fire = beat_valid_i && beat_ready_o;
   assign need_peek_o = edit_q == EDIT_POP;
+
+  // Cut-through length correction, applied once
+  assign len_fix = ct_q && !len_known_q && end_valid_i;
+  assign real_fix = LenUnknown - end_len_i;
+  assign rem_fix = edit_q == EDIT_POP && end_len_i < PopPadBelow ? LenUnknown - PopPadBelow
+      : real_fix;
+  assign rem_cur = len_fix ? rem_q - rem_fix : rem_q;
+  assign real_cur = len_fix ? real_q - real_fix : real_q;
 
   // Body octets of this beat
   always_comb begin
@@ -141,32 +167,33 @@ module bj_tx_editor
       EDIT_POP: begin
         if (!beat_first_i) shaped[3*WordW-1:0] = beat_i.data[DATA_W-1:WordW];
         shaped[DATA_W-1-:WordW] = beat_peek_i;
-        emit = raw_fire && rem_q != '0;
+        emit = raw_fire && rem_cur != '0;
       end
       EDIT_REWRITE: begin
         if (beat_first_i) begin
           shaped[119:112] = {beat_i.data[119:116], vid_q[11:8]};
           shaped[127:120] = vid_q[7:0];
         end
-        emit = raw_fire && rem_q != '0;
+        emit = raw_fire && rem_cur != '0;
       end
       default: ;
     endcase
+    if (ct_q) emit = raw_fire && rem_cur != '0;
   end
 
-  assign real_limit = edit_q == EDIT_POP ? real_q : rem_q;
-  assign emit_count = rem_q >= LEN_W'(KEEP_W) ? OctetW'(KEEP_W) : OctetW'(rem_q);
-  assign rem_next   = rem_q >= LEN_W'(KEEP_W) ? rem_q - LEN_W'(KEEP_W) : '0;
-  assign real_next  = real_q >= LEN_W'(KEEP_W) ? real_q - LEN_W'(KEEP_W) : '0;
+  assign real_limit = edit_q == EDIT_POP ? real_cur : rem_cur;
+  assign emit_count = rem_cur >= LEN_W'(KEEP_W) ? OctetW'(KEEP_W) : OctetW'(rem_cur);
+  assign rem_next   = rem_cur >= LEN_W'(KEEP_W) ? rem_cur - LEN_W'(KEEP_W) : '0;
+  assign real_next  = real_cur >= LEN_W'(KEEP_W) ? real_cur - LEN_W'(KEEP_W) : '0;
 
   always_comb begin
     emit_beat = beat_i;
     if (edited) begin
       for (int i = 0; i < KEEP_W; i++) begin
-        emit_beat.keep[i] = LEN_W'(i) < rem_q;
+        emit_beat.keep[i] = LEN_W'(i) < rem_cur;
         emit_beat.data[i*8+:8] = LEN_W'(i) < real_limit ? shaped[i*8+:8] : 8'h00;
       end
-      emit_beat.last = rem_q <= LEN_W'(KEEP_W);
+      emit_beat.last = rem_cur <= LEN_W'(KEEP_W);
       emit_beat.err  = head_err_i;
     end
   end
@@ -179,6 +206,8 @@ module bj_tx_editor
       pcp_q           <= '0;
       rem_q           <= '0;
       real_q          <= '0;
+      ct_q            <= 1'b0;
+      len_known_q     <= 1'b0;
       first_pending_q <= 1'b0;
       s1_valid_q      <= 1'b0;
       s1_edited_q     <= 1'b0;
@@ -189,17 +218,24 @@ module bj_tx_editor
       vid_q           <= start_vid_i;
       pcp_q           <= start_pcp_i;
       first_pending_q <= 1'b1;
-      real_q          <= start_len_i - LEN_W'(8);
+      ct_q            <= start_ct_i;
+      len_known_q     <= 1'b0;
+      real_q          <= start_length - LEN_W'(8);
       case (start_edit_i)
-        EDIT_PUSH: rem_q <= start_len_i;
-        EDIT_POP: rem_q <= start_len_i < PopPadBelow ? LEN_W'(PAD_OCTETS) : start_len_i - LEN_W'(8);
-        default: rem_q <= start_len_i - LEN_W'(4);
+        EDIT_PUSH: rem_q <= start_length;
+        EDIT_POP:
+        rem_q <= start_length < PopPadBelow ? LEN_W'(PAD_OCTETS) : start_length - LEN_W'(8);
+        default: rem_q <= start_length - LEN_W'(4);
       endcase
     end else begin
       if (emit && edited) begin
         rem_q  <= rem_next;
         real_q <= real_next;
+      end else if (raw_fire && len_fix) begin
+        rem_q  <= rem_cur;
+        real_q <= real_cur;
       end
+      if (raw_fire && len_fix) len_known_q <= 1'b1;
 
       if (emit) begin
         first_pending_q <= 1'b0;
@@ -251,6 +287,9 @@ module bj_tx_editor
 
   assign short_crc = crc_beat('0, short_aligned) ^ short_carry;
 
+  // A stomped cut-through frame carries the complement of its FCS
+  assign stomp_end = ct_q && s1_beat_q.last && s1_beat_q.err;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       crc_q     <= '0;
@@ -269,7 +308,7 @@ module bj_tx_editor
       c_edited_q <= s1_edited_q;
       c_first_q  <= s1_first_q;
       c_count_q  <= s1_count_q;
-      c_fcs_q    <= ~(beat_full ? crc_next : short_crc);
+      c_fcs_q    <= (beat_full ? crc_next : short_crc) ^ {32{!(stomp_end)}};
     end
   end
 
@@ -370,7 +409,8 @@ module bj_tx_editor
   `BJ_ASSERT(EditShortBeatIsLast, c_valid_q && !(&c_beat_q.keep) |-> c_beat_q.last)
   `BJ_ASSERT(EditPrevIsLast, prev_frame_q |-> out_valid_q && out_beat_q.last)
   `BJ_ASSERT(EditBodyEndsWithFrame,
-             raw_fire && beat_i.last && edited |-> emit ? rem_next == '0 : rem_q == '0)
+             raw_fire && beat_i.last && edited |-> emit ? rem_next == '0 : rem_cur == '0)
+  `BJ_ASSERT(EditCtLengthKnown, raw_fire && beat_i.last && ct_q |-> len_known_q || len_fix)
   `BJ_ASSERT(EditFirstNotLast, out_valid_q && out_first_q |-> !out_beat_q.last)
   `BJ_ASSERT(EditNoOfferUnderBlock, frame_o |-> !block_first_i)
   `BJ_ASSERT_KNOWN(EditValidKnown, tx_valid_o)

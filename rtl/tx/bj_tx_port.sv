@@ -36,7 +36,11 @@ module bj_tx_port
     output logic                             exp_eligible_o,
     // Frames sent and egress timestamps
     output bj_tx_stat_t    [  NUM_SIDES-1:0] tx_stat_o,
-    output bj_ts_evt_t                       ts_evt_o
+    output bj_ts_evt_t                       ts_evt_o,
+    // Cut-through claim, ingress progress and express side idle
+    input  bj_ct_claim_t                     ct_claim_i,
+    input  bj_ct_prog_t    [NUM_NET_PORTS-1:0] ct_prog_i,
+    output logic                             ct_idle_o
 );
 
   localparam int CostW = 36;
@@ -58,6 +62,10 @@ module bj_tx_port
   logic exp_eligible;
   logic exp_pending;
   logic hold_req;
+  logic ct_claimed;
+  logic [NUM_CLASSES-1:0] select_staged;
+  logic exp_waiting;
+  logic ct_idle_q;
 
   logic [NUM_CLASSES-1:0] class_start;
   logic [NUM_CLASSES-1:0] class_flight;
@@ -75,6 +83,28 @@ module bj_tx_port
   assign unused_cfg = ^{cfg_i.enable, cfg_i.prio_map, cfg_i.default_pcp, cfg_i.pvid, cfg_i.accept,
                         cfg_i.ingress_filter, cfg_i.sw_hold, cfg_i.adm_threshold,
                         cfg_i.ct_enable, cfg_i.learn_enable, credit, time_i.frac};
+
+  // While a claim is outstanding only the claimed frame starts on the express
+  // side; it is the only cut-through descriptor the port can hold then
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      select_staged[c] = staged[c] && (cfg_i.preempt[c] || !ct_claimed || front_desc[c].cut);
+    end
+  end
+
+  // Express side idle, registered
+  assign exp_waiting = |((head_valid_i | held) & ~cfg_i.preempt);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ct_idle_q <= 1'b0;
+    end else begin
+      ct_idle_q <= init_done_i && !ct_claimed && !ct_claim_i.valid && !busy[SIDE_EXP]
+          && !exp_waiting;
+    end
+  end
+
+  assign ct_idle_o = ct_idle_q;
 
   // Timestamps drop the fraction of a nanosecond
   assign now = {time_i.sec, time_i.ns};
@@ -133,7 +163,7 @@ module bj_tx_port
       .sw_hold_i       (hold_i),
       .sched_hold_i    (port_gate_i.hold),
       .hold_req_o      (hold_req),
-      .staged_i        (staged),
+      .staged_i        (select_staged),
       .busy_i          (busy),
       .busy_class_i    (busy_class),
       .flight_i        (flight),
@@ -153,6 +183,10 @@ module bj_tx_port
       .init_done_i   (init_done_i),
       .preempt_i     (cfg_i.preempt),
       .hold_req_i    (hold_req),
+      .speed_i       (cfg_i.speed),
+      .ct_claim_i    (ct_claim_i),
+      .ct_prog_i     (ct_prog_i),
+      .ct_claimed_o  (ct_claimed),
       .head_valid_i  (head_valid_i),
       .head_desc_i   (head_desc_i),
       .pop_o         (pop_o),
@@ -237,5 +271,8 @@ module bj_tx_port
   `BJ_ASSERT_KNOWN(PortPopKnown, pop_o)
   `BJ_ASSERT_KNOWN(PortTxValidKnown, tx_valid_o)
   `BJ_ASSERT_KNOWN(PortRdValidKnown, rd_valid_o)
+  `BJ_ASSERT(PortClaimOnIdle, ct_claim_i.valid |-> !ct_claimed)
+  `BJ_ASSERT(PortNoStoredStartClaimed,
+             start[SIDE_EXP] && ct_claimed |-> front_desc[start_class[SIDE_EXP]].cut)
 
 endmodule

@@ -3,7 +3,9 @@
 // of a class is staged while the current one is on the wire. Cells 0 and 1 of
 // an entry are read back to back (from desc.head and desc.second) through the
 // read stream of the class's side and land in a 32-row RAM. Frames start from
-// the front entry, which stays locked until the fetcher has read its rows.
+// the front entry, which stays locked until the fetcher has read its rows. A
+// cut-through descriptor stages nothing, because its cells may not be written
+// yet.
 
 `include "bj_assert.svh"
 
@@ -99,7 +101,9 @@ module bj_tx_stage
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       for (int e = 0; e < Entries; e++) begin
-        need[c][e] = desc_q[c][e].cells > FRAME_CELLS_W'(1) ? CountW'(2) : CountW'(1);
+        if (desc_q[c][e].cut) need[c][e] = '0;
+        else if (desc_q[c][e].cells > FRAME_CELLS_W'(1)) need[c][e] = CountW'(2);
+        else need[c][e] = CountW'(1);
       end
     end
   end
@@ -233,7 +237,8 @@ module bj_tx_stage
       for (int s = 0; s < NUM_SIDES; s++) begin
         if (start_i[s]) begin
           valid_q[start_class_i[s]][front_q[start_class_i[s]]] <= 1'b0;
-          lock_q[start_class_i[s]][front_q[start_class_i[s]]] <= 1'b1;
+          lock_q[start_class_i[s]][front_q[start_class_i[s]]] <=
+              !desc_q[start_class_i[s]][front_q[start_class_i[s]]].cut;
           front_q[start_class_i[s]] <= !front_q[start_class_i[s]];
         end
       end

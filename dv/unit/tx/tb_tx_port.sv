@@ -181,6 +181,16 @@ module tb_tx_port
 
   always #1 clk = ~clk;
 
+  // No cut-through here, see tb_tx_ct
+  bj_ct_claim_t ct_claim;
+  bj_ct_prog_t [NUM_NET_PORTS-1:0] ct_prog;
+  logic ct_idle;
+
+  always_comb begin
+    ct_claim = '0;
+    for (int i = 0; i < NUM_NET_PORTS; i++) ct_prog[i] = '0;
+  end
+
   bj_tx_port #(
       .PORT(DutPort)
   ) dut (
@@ -207,7 +217,10 @@ module tb_tx_port
       .tx_host_o       (tx_host),
       .exp_eligible_o  (exp_eligible),
       .tx_stat_o       (tx_stat),
-      .ts_evt_o        (ts_evt)
+      .ts_evt_o        (ts_evt),
+      .ct_claim_i      (ct_claim),
+      .ct_prog_i       (ct_prog),
+      .ct_idle_o       (ct_idle)
   );
 
   // The port marks the first cycle a first beat is offered; the monitor below
