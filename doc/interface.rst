@@ -2230,9 +2230,10 @@ an unedited good frame equals the received one. A runt that cut through
 leaves as received, ending at its head cell, and is stomped.
 
 Egress edits apply to a cut-through frame as to a stored one, with the sent
-length ``L'`` following from the ``L`` found at the end of the frame. The FCS
-of an edited frame is the one computed over the edited octets, complemented
-when the frame is stomped.
+length ``L'`` following from the ``L`` found at the end of the frame, except
+that a runt whose tag is popped is not padded (its body is ``L - 8`` octets).
+The FCS of an edited frame is the one computed over the edited octets,
+complemented when the frame is stomped.
 
 Idle
 ^^^^

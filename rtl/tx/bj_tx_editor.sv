@@ -150,8 +150,9 @@ module bj_tx_editor
   // Cut-through length correction, applied once
   assign len_fix = ct_q && !len_known_q && end_valid_i;
   assign real_fix = LenUnknown - end_len_i;
-  assign rem_fix = edit_q == EDIT_POP && end_len_i < PopPadBelow ? LenUnknown - PopPadBelow
-      : real_fix;
+  // A popped runt is not padded, because its body would outgrow its raw beats
+  assign rem_fix = edit_q == EDIT_POP && end_len_i < PopPadBelow
+      && end_len_i >= LEN_W'(MIN_FRAME_OCTETS) ? LenUnknown - PopPadBelow : real_fix;
   assign rem_cur = len_fix ? rem_q - rem_fix : rem_q;
   assign real_cur = len_fix ? real_q - real_fix : real_q;
 

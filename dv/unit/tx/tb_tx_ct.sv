@@ -198,7 +198,7 @@ module tb_tx_ct
       EDIT_POP: begin
         f.sent = body[0:11];
         for (int i = 16; i < body.size(); i++) f.sent.push_back(body[i]);
-        while (f.sent.size() < PAD_OCTETS) f.sent.push_back(8'h00);
+        while (f.len >= MIN_FRAME_OCTETS && f.sent.size() < PAD_OCTETS) f.sent.push_back(8'h00);
       end
       default: begin
         f.sent = body;
@@ -478,6 +478,14 @@ module tb_tx_ct
         int c;
         c = int'(rd_req[SIDE_EXP].addr);
         if (owner[c] < 0 || !frames[owner[c]].ct) begin
+          $display("issue %0d done %0b total %0d match %0b lost %0b fill_end %0b ctot %0d cells %0d beats %0d settled %0b",
+            dut.u_adapter.g_ct.u_ct_reader.issue_q, dut.u_adapter.g_ct.u_ct_reader.done_q,
+            dut.u_adapter.g_ct.u_ct_reader.total_q, dut.u_adapter.g_ct.u_ct_reader.match,
+            dut.u_adapter.g_ct.u_ct_reader.lost_q, dut.u_adapter.g_ct.u_ct_reader.fill_end_q,
+            dut.u_adapter.g_ct.u_ct_reader.cells_total_q, dut.u_adapter.g_ct.u_ct_reader.snap_q.cells,
+            dut.u_adapter.g_ct.u_ct_reader.snap_q.beats, dut.u_adapter.g_ct.u_ct_reader.snap_q.settled);
+          $display("shown %0d len %0d written %0d ncells %0d tag %0d cells %p", shown, frames[shown].len,
+                   frames[shown].written, frames[shown].ncells, frames[shown].tag, frames[shown].cells);
           $fatal(1, "read of cell %0d outside every cut-through frame (cycle %0d)", c, cycle);
         end
         if (written_at[c] < 0 || written_at[c] >= cycle)
@@ -723,6 +731,7 @@ module tb_tx_ct
       bj_speed_e speeds[$] = '{SPEED_25G, SPEED_10G, SPEED_1G};
       foreach (speeds[s]) begin
         int ids[$];
+        ids = {};
         set_speeds(speeds[s], speeds[s]);
         foreach (edits[e]) begin
           ids.push_back(make_frame(64, 1'b1, edits[e], 0, 0));
