@@ -981,11 +981,372 @@ above and the express side is idle, and stays high until the frame's first
 beat is offered. The first beat is offered within 8 cycles of the first cycle
 of eligibility, whatever the preemptable side is doing.
 
+Cut-through
+-----------
+
+A frame that arrives on the express context of a network port can be sent
+before it has been received in full. Commit decides this when the frame's
+forwarding result arrives, enqueues every copy with length zero right away,
+and claims the express side of every egress port it uses. The transmit side
+then reads the frame while it is still being written, taking recent beats from
+a small ring in the receive context and older ones from the banks. Every
+other frame is stored and forwarded as before.
+
+Decision
+~~~~~~~~
+
+A forwarding result that reaches commit in cycle ``t`` is registered, and the
+decision is made in cycle ``t + 1``. The frame cuts through when all of these
+hold in that cycle, with ``i`` its ingress port, ``c`` its queue class and
+``e`` any port of its destination set:
+
+* it was received on side 0 (express) of a network port, and ``e`` is a
+  network port (a copy to port 8 makes the whole frame store and forward),
+* the result has no drop cause and a destination set that is not empty,
+* ``PORT_CTRL.CT_ENABLE`` is set on ``i`` and on every ``e``,
+* ``PORT_PREEMPT[c]`` is clear on every ``e`` (the class is express there),
+* the result asks for no flow meter (``meter_en`` clear, see "Flow meters"),
+* no earlier frame of the context awaits commit, which means commit's own
+  pending count of the context (``pending_o``) is 0,
+* ``PORT_CTRL.SPEED`` of every ``e`` is no higher than that of ``i``,
+* the express side of every ``e`` is idle, which means its ``ct_idle`` bit
+  from the transmit port is set and commit has enqueued no copy to ``e``
+  in the last 16 cycles,
+* the gate of class ``c`` at every ``e`` stays open long enough for a
+  9,216-octet frame: ``W + 128 <= ttc[c]``, with ``W`` the wire time of
+  "Length-aware gating" for ``L'`` = 9,216 and ``ttc[c]`` as presented to
+  commit in cycle ``t``,
+* the queue manager is ready for an enqueue (``enq_ready``) and no stored
+  frame's enqueue is waiting on it from an earlier cycle.
+
+The wire times are fixed per speed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Egress speed
+     - ``W`` for 9,216 octets
+     - ``ttc[c]`` needed
+   * - 1 Gb/s
+     - 73,888 ns
+     - 74,016 ns
+   * - 2.5 Gb/s
+     - 29,556 ns
+     - 29,684 ns
+   * - 10 Gb/s
+     - 7,389 ns
+     - 7,517 ns
+   * - 25 Gb/s
+     - 2,956 ns
+     - 3,084 ns
+
+The 128 ns (41 cycles) cover the time from the decision to the transmit
+side's own length check of the copy, whose descriptor length of 0 counts as
+9,216 octets. A frame that fails any condition is stored and forwarded in
+the usual way, and no condition is looked at again later.
+
+The 16-cycle guard covers what ``ct_idle`` can't see yet: a copy enqueued
+just before, which reaches the head of its queue two cycles after the
+handshake (up to nine cycles later for the last copy of a broadcast) and is
+seen in the registered idle bit one cycle after that.
+
+The pending count of the context is also what keeps a cut-through frame
+behind every earlier frame of its context (see "Ordering"). An earlier frame
+is either still in commit, which fails the pending condition, or in a queue
+or staged at the egress, which fails the idle condition.
+
+Enqueue and claims
+~~~~~~~~~~~~~~~~~~
+
+A frame that cuts through is offered to the queue manager in the decision
+cycle, ahead of any stored frame, and the handshake happens in that cycle.
+The descriptor carries ``cut`` = 1, ``len`` = 0, ``cells`` = 0, ``head`` the
+frame's head cell (from the header record), ``second`` 0, and the other
+fields as for a stored frame. The usual queue thresholds apply, with 0 cells.
+
+In the next cycle, together with the queue manager's answer, commit pulses
+``ct_claim[e]`` (``bj_ct_claim_t``) for every port ``e`` whose copy was
+accepted. The claim carries the ingress port, the frame's tag and the frame's
+``max_sdu`` (0 for no limit). A refused copy is never claimed. From the
+claim until the last beat of the claimed frame has left, the port's express
+side starts no other frame, and it selects the claimed frame as soon as that
+frame reaches the head of its queue. Commit counts a port as busy from the
+decision cycle on (through the 16-cycle guard), so two frames never cut
+through to one port together, and a stored frame can't start on a claimed
+side because the side was idle with empty queues at the decision. Copies of
+a multicast or broadcast frame cut through together, each port claimed.
+
+``ct_idle[e]`` from transmit port ``e`` is set while the port's express side
+has no frame in flight or staged, all the queues of its express classes are
+empty, and no claim is outstanding. It is registered on the transmit side.
+
+Progress record and ring
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The express context of each network port drives a progress record
+(``bj_ct_prog_t``) in every cycle, for the last frame it started to store:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``active``
+     - A frame is shown. Set at the first frame stored after reset
+   * - ``tag``
+     - The shown frame's tag, as in its header record, from its first beat
+       until the first beat of the context's next stored frame
+   * - ``beats``
+     - Beats of the frame stored so far (a frame cut short stops at its
+       closing cell)
+   * - ``cells``
+     - Cells of the frame whose bank write has been granted
+   * - ``done``
+     - The frame has ended, and ``beats`` and ``err`` are final
+   * - ``err``
+     - With ``done``, the frame must leave stomped
+   * - ``settled``
+     - Every cell of every frame before the shown one has been written
+       (of every frame, while ``active`` is clear)
+   * - ``ring``
+     - The last ``CT_RING_BEATS`` (64) beats, each with the cell it is
+       written to
+
+Beat ``n`` of the frame (from 0) sits in ring slot ``n mod CT_RING_BEATS``
+while ``beats - CT_RING_BEATS <= n < beats``. Cell ``k`` holds beats ``4k``
+to ``4k + 3``. The record is registered, so a beat accepted in cycle ``u``
+shows in ``beats`` and the ring in cycle ``u + 1``, and a cell write granted
+in cycle ``u`` shows in ``cells`` (or in ``settled``, for an earlier frame)
+in cycle ``u + 1``. A read of a cell requested from that cycle on is ordered
+after its write. A context holds at most two closed cells that are not
+written, so every beat of the shown frame is at all times in the ring or in
+a cell counted in ``cells``. A frame dropped at its first beat leaves the
+record alone. The next frame can start while the last cell of the frame
+before still waits for its write, and a reader of that earlier frame then
+waits for ``settled``.
+
+``done`` is set once the frame's error outcome is known. For a frame that
+ends normally this is two cycles after its last beat, when the FCS check is
+done, so ``done`` shows three cycles after the last beat's handshake, with
+``err`` set for ``tuser``, a runt or an FCS error. A frame cut short as
+oversize or because the buffer ran out shows ``done`` and ``err`` in the
+cycle after the cut. With ``done`` set, the frame's last beat is beat
+``beats - 1``, whether or not that beat has ``last`` set in the ring. A runt
+that cut through ends at its head cell, which is always written flagged last
+and in error. The next frame of the context starts in a cell of its own.
+
+Freeing
+~~~~~~~
+
+Every cell a cut-through copy finishes, whether its beats came from the ring
+or from the banks, gets the normal read request to the buffer manager, with
+the copy's ``fanout``. It is issued only once the cell shows in ``cells`` of
+the record, or the frame is wholly written. The read count update then comes
+after the cell's write, so a cell sent wholly from the ring is freed when its
+last copy has finished it. The transmit side reads up to the cell flagged
+last.
+
+The frame's end record still goes through commit in order with the other
+frames of its context. For a cut-through frame commit enqueues nothing at
+that point. It requests source learning when the frame is good and at least
+one copy was accepted, discards the frame's cells when every copy was
+refused, and retires the frame. A frame that turns out bad after its copies
+were enqueued is not discarded, because its copies read and free every cell.
+
+Commit counts a cut-through frame once, with the queue manager's answer to
+its enqueue: ``COMMIT_COUNT[0]`` when at least one copy was accepted,
+``COMMIT_COUNT[QUEUE]`` when none was. Its end record adds no count, so a
+cut-through frame that ends in error is counted in ``RX_ERR_*`` at receive
+and as enqueued at commit.
+
+Latency
+~~~~~~~
+
+The cut-through latency is counted from the handshake of a frame's first
+beat at the ingress to the cycle the first beat of its copy is offered at the
+egress. The target is 64 cycles at every allowed speed pair (25 to 25, 25 to
+10, 10 to 10, 2.5 to 2.5, 1 to 1 Gb/s and every pair with a slower egress),
+with other traffic present. The header can only go out with the second beat,
+which at the ingress line rate comes this much later than the first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ingress speed
+     - Second beat after the first
+   * - 25 Gb/s
+     - 1.6 cycles
+   * - 10 Gb/s
+     - 4.1 cycles
+   * - 2.5 Gb/s
+     - 16.4 cycles
+   * - 1 Gb/s
+     - 41 cycles
+
+From the second beat, the header takes one cycle into its FIFO and the
+forwarding latency of 8 cycles to its result, commit decides one cycle later
+and claims one cycle after that, so the claim comes about 11 cycles after
+the second beat. The transmit side then waits for its lead (see "Claim and
+start" below) and offers the first beat 4 cycles after selection. At 1 to
+1 Gb/s the lead is one beat, which leaves about 12 cycles for the selection
+and the 4 cycles to the first beat.
+
+Changing CT_ENABLE
+~~~~~~~~~~~~~~~~~~
+
+A change of ``CT_ENABLE`` applies to the decisions that follow. A frame whose
+record has moved on by the time it is read is read from the banks.
+
+Transmit side
+~~~~~~~~~~~~~
+
+A cut-through copy reaches a network port as a claim (``ct_claim_i``) and,
+a few cycles later, as an express descriptor with ``desc.cut`` set,
+``desc.len`` 0 and ``desc.cells`` 0. From the claim on, the port's cut-through
+reader follows the progress record of the ingress context named by the claim,
+``ct_prog_i[claim.ingress]``, and the descriptor's ``port_of(desc.stream)``
+and ``desc.tag`` must name the same frame. The reader takes the frame's beats
+in order, each beat ``n`` from one of two places:
+
+* the ingress ring, while ``beats - CT_RING_BEATS <= n < beats`` and the record
+  still shows the frame (``active`` set and ``tag`` equal to the claim's),
+* the cell that holds it (cell ``n / 4``), once that cell is written and its
+  row has been read back from the banks.
+
+Either source gives the same octets, so a frame can change source at any beat.
+When neither has beat ``n`` the reader waits. A beat is passed on only when
+it is known whether it is the frame's last, which is when the next beat is
+there, when the record shows ``done`` for the frame, or when the beat ends a
+row flagged ``last``.
+
+Claim and start
+^^^^^^^^^^^^^^^
+
+A claim makes the express side of the port claimed from the claim's cycle
+until the claimed frame's last beat has been taken and every read of its
+cells has been issued. While the side is claimed it starts no other frame,
+and it selects the claimed frame as soon as it is the front entry of its
+class and eligible by the rules of section "Transmission". The claimed
+frame's descriptor is staged at once, because its cells are not read ahead.
+Commit must not claim a side that is not idle (see ``ct_idle_o`` below), and
+it claims only copies the queue manager accepts.
+
+The first beat of a cut-through frame is offered once the ingress context has
+received the following number of beats of the frame, or the whole frame. The
+figure depends on the egress speed only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Egress speed
+     - Beats received before the first beat is offered
+   * - 25 Gb/s
+     - 24
+   * - 10 Gb/s
+     - 10
+   * - 2.5 Gb/s
+     - 3
+   * - 1 Gb/s
+     - 1
+
+This lead keeps a frame from running dry when the ingress context stops
+taking beats for a while. A cell write can wait 41 cycles, and the context
+keeps taking beats into its second cell buffer for four beats of that wait,
+so with the 2-cycle check the ingress can stand still for at most
+``43 - 4 * r_in`` cycles, where ``r_in`` is the ingress time per beat
+(1.64, 4.10, 16.4 and 41.0 cycles at 25, 10, 2.5 and 1 Gb/s). A reader that
+starts ``k`` beats behind and sends one beat every ``r_out`` cycles rides out
+that pause when ``k * r_out - r_in`` is at least the pause. The table takes
+the worst ingress speed allowed for each egress speed (ingress never slower
+than egress). For example at 25 Gb/s to 25 Gb/s the pause is 36.4 cycles and
+``k`` = 24 gives 37.7. After a pause the MAC's receive FIFO delivers one beat
+per cycle, so the ingress regains its lead faster than the reader spends it.
+
+The first beat is offered 4 cycles after selection when the lead is already
+there, as for a stored frame. So the latency from the first beat in to the
+first beat out is the forwarding and commit delay, the selection, and the
+lead where that is longer: about 24 x 1.64 + 5 = 44 cycles at 25 Gb/s.
+
+Reading from the banks
+^^^^^^^^^^^^^^^^^^^^^^
+
+The reader issues a read of every cell of the frame, in order, through the
+express read stream of its port, with ``rd_req.fanout``, ``stream`` and
+``aclass`` from the descriptor as for a stored copy. Cell 0 is
+``desc.head``. The address of each later cell is taken from the ring (the
+``addr`` of a beat of that cell) or from ``next1`` of the row before it. A
+read of cell ``c`` is issued only when its write has completed:
+
+* while the record shows the frame, once ``cells > c``,
+* after the record has moved on to a later frame or shows none, once
+  ``settled`` is set, and only for cells that belong to the frame (cell 0,
+  and a cell whose predecessor's row was not flagged ``last``).
+
+Every read both returns the row and counts the copy in the cell's read count,
+so the cell is freed when the last copy has read it, whether its beats were
+sent from the ring or from that row. A row that comes back for beats already
+sent from the ring is dropped. The reader keeps at most four rows that are
+read but not yet sent, which is 65 cycles of a 10 Gb/s egress and covers the
+35-cycle read wait with a read in flight.
+
+The ring depth follows from the bank bounds. A beat that has left the ring is
+only readable once its cell is written (up to 41 cycles of write wait and 2 of
+check after the cell's fourth beat) and read (up to 35 cycles of wait and
+``RD_LAT``), so up to 81 cycles after the cell's last beat arrived. The ring
+must therefore hold ``81 / r_in + 3`` beats for a reader that trails by more
+than the ring, which is 53 beats at 25 Gb/s ingress, 23 at 10 Gb/s and 9 at
+2.5 Gb/s. A reader that trails by fewer beats than the ring always finds its
+beats there.
+
+The record must keep ``active`` and ``tag`` for a frame from its first beat
+until the first beat of the context's next frame, with ``beats`` counting only
+the beats that go into cells (a truncated frame stops at its closing cell).
+``done`` and ``err`` must appear no later than the record in which ``beats``
+first includes the last beat, or the reader waits for them before it passes
+the last beat on. ``settled`` is set when every cell of every frame before the
+one shown is written (every frame, when none is shown).
+
+Stomping and FCS
+^^^^^^^^^^^^^^^^
+
+The transmit side always computes the FCS of a cut-through frame as it sends
+it and replaces the received one. A cut-through frame is stomped when any of
+these holds:
+
+* the record shows ``err`` with ``done`` for the frame (receive error, FCS
+  mismatch, runt, truncated, oversize),
+* the frame's last row has ``err`` set, for a frame whose end came from the
+  banks,
+* the frame's length ``L`` (octets received, FCS included) is above the
+  claim's ``max_sdu`` and ``max_sdu`` is not 0.
+
+A stomped frame leaves with ``tuser`` set on its last beat, and its last four
+octets are the complement of the FCS computed over the octets sent before
+them, so it fails the FCS check at the next hop whatever it carried when it
+arrived. A frame that is not stomped leaves with the computed FCS, which for
+an unedited good frame equals the received one. A runt that cut through
+leaves as received, ending at its head cell, and is stomped.
+
+Egress edits apply to a cut-through frame as to a stored one, with the sent
+length ``L'`` following from the ``L`` found at the end of the frame. The FCS
+of an edited frame is the one computed over the edited octets, complemented
+when the frame is stomped.
+
+Idle
+^^^^
+
+``ct_idle_o[p]`` is high when the express side of port ``p`` carries no frame
+(none selected, none in flight, none left in its output register), no
+express class has a head in its queue or a popped frame in the port, and no
+claim is outstanding. It is registered, so it goes low one cycle after the
+event that makes the side busy. The management port has no cut-through and
+no ``ct_idle_o`` bit.
+
 Ordering
 --------
 
 Frames of one class from one receive context leave each egress port in the
-order they arrived. Every frame leaves each egress port at most once. The
+order they arrived. This holds for cut-through frames as well. Every frame leaves each egress port at most once. The
 order between frames from different receive contexts, or of different
 classes, is free.
 
@@ -2248,20 +2609,8 @@ no ``ct_idle_o`` bit.
 Rules for features not yet built
 --------------------------------
 
-Cut-through and the gate engine are not in the RTL yet.
-Their rules are fixed here so that the units built now leave room for them,
-and each has a case in the test plan.
+The rule below for the gate engine has its case in the test plan.
 
-* A cut-through copy is read from the ingress context's beat ring or from the
-  banks. Either way, when its reader finishes a cell it issues the normal read
-  count update in that cell's bank slot, ordered after the cell's write, so a
-  cell sent wholly from the ring is still freed.
-* Once its header is sent, a frame always writes its head cell, flagged last
-  and in error when the frame is a runt. A runt that cut through therefore ends
-  at that cell and leaves with ``tuser`` set and an inverted FCS, and the next
-  frame of the context starts in a cell of its own.
-* A cut-through decision claims the egress sides it uses in the same cycle, and
-  later decisions and selection see the claim.
 * A release, from a Set-And-Release entry or from the hold state loaded at a
   list swap, is ignored when the advance walker has already passed a later
   Set-And-Hold entry, so the hold for the next window stays asserted.
