@@ -1045,6 +1045,28 @@ side's own length check of the copy, whose descriptor length of 0 counts as
 9,216 octets. A frame that fails any condition is stored and forwarded in
 the usual way, and no condition is looked at again later.
 
+The result of an express header reaches commit ``FWD_LAT`` (8) cycles after
+the header's handshake with forwarding. An express header leaves its FIFO
+one cycle after the second beat at the earliest and waits at most 10 cycles
+for forwarding, and the forwarding pipeline can also be held by PSFP table
+commands. So the decision comes 10 to 20 cycles after the second beat's
+handshake when no table command intervenes. A frame cut through keeps its
+context's pending count up until its end record has retired it, so a frame
+right behind it on the same context is stored when its own decision comes
+first. A stored frame retires at the earliest 15 cycles after its last beat's
+handshake: 3 for the FCS check and the last cell's grant, 1 for the end
+record, 1 for the context FIFO, 8 of policing, 1 in the frame register and 1
+for the queue manager's answer.
+
+PSFP polices a cut-through frame at its end record like any other frame, and
+its counters count the frame by that verdict. The verdict does not stop the
+frame, which is already on its way. A stream gate that is closed at the
+header already gives the result a drop cause, a frame over the filter's
+``MAX_SDU`` is stomped by the transmit side (see below), and a metered frame
+never cuts through. A stream gate's octet limit, though, is only checked at
+the end record, so a cut-through frame that exceeds it is counted as
+discarded by PSFP but is sent.
+
 The 16-cycle guard covers what ``ct_idle`` can't see yet: a copy enqueued
 just before, which reaches the head of its queue two cycles after the
 handshake (up to nine cycles later for the last copy of a broadcast) and is
