@@ -1053,10 +1053,11 @@ commands. So the decision comes 10 to 20 cycles after the second beat's
 handshake when no table command intervenes. A frame cut through keeps its
 context's pending count up until its end record has retired it, so a frame
 right behind it on the same context is stored when its own decision comes
-first. A stored frame retires at the earliest 15 cycles after its last beat's
-handshake: 3 for the FCS check and the last cell's grant, 1 for the end
-record, 1 for the context FIFO, 8 of policing, 1 in the frame register and 1
-for the queue manager's answer.
+first. The pending count of a stored frame drops at the earliest 17 cycles
+after its last beat's handshake: 3 to the last cell's grant, 1 for the end
+record, 1 for the context FIFO, 8 of policing, 1 for the verdict FIFO, 1 to
+the frame register, 1 to the queue manager's answer and 1 for the count
+register.
 
 PSFP polices a cut-through frame at its end record like any other frame, and
 its counters count the frame by that verdict. The verdict does not stop the
