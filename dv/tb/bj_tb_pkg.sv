@@ -164,6 +164,17 @@ package bj_tb_pkg;
         frame[n-1] == c[31:24];
   endfunction
 
+  // Last four octets the complement of the FCS of the octets before them
+  function automatic bit fcs_stomped(octets_t frame);
+    logic [31:0] c;
+    int n;
+    n = frame.size();
+    if (n < 5) return 0;
+    c = ~crc_of(frame, n - 4);
+    return frame[n-4] == c[7:0] && frame[n-3] == c[15:8] && frame[n-2] == c[23:16] &&
+        frame[n-1] == c[31:24];
+  endfunction
+
   function automatic octets_t strip_fcs(octets_t frame);
     octets_t body;
     body = frame;
@@ -376,6 +387,14 @@ package bj_tb_pkg;
     endfunction
   endclass
 
+  // Cut-through prediction of a frame, from bj_tb_ct_model.svh
+  localparam int CT_STORED = 0;
+  localparam int CT_CUT = 1;
+  localparam int CT_EITHER = 2;
+  typedef class bj_ct_frame;
+  typedef class bj_ct_model;
+  bj_ct_model ct;
+
   class bj_expect;
     int id;
     int egress;
@@ -390,6 +409,9 @@ package bj_tb_pkg;
     int order_key;
     // A copy the model cannot decide, such as a meter near its limit
     bit optional;
+    // Cut-through prediction, and a copy that must leave with tuser and a bad FCS
+    bj_ct_frame ct;
+    bit stomp;
   endclass
 
   class bj_expect_list;
@@ -443,21 +465,31 @@ package bj_tb_pkg;
       bj_expect_list l;
       int pos;
       bit skipped_hard;
-      check(!tuser, $sformatf("egress %0d side %0d frame with tuser set", egress, side));
-      check(d.size() >= MIN_FRAME_OCTETS, $sformatf(
-            "egress %0d side %0d frame of %0d octets", egress, side, d.size()));
-      check(fcs_ok(d), $sformatf(
-            "egress %0d side %0d frame with bad FCS (%0d octets, id %0d)",
-            egress,
-            side,
-            d.size(),
-            read_id(
-                d
-            )
-            ));
+      bit stomped;
       id = read_id(d);
-      check(id >= 0, $sformatf("egress %0d: frame without a testbench id", egress));
       key = longint'(id) * 16 + egress;
+      stomped = id >= 0 && by_key.exists(key) && by_key[key].stomp;
+      if (stomped) begin
+        check(tuser, $sformatf("egress %0d side %0d stomped frame id %0d without tuser", egress,
+                               side, id));
+        check(fcs_stomped(d), $sformatf(
+              "egress %0d side %0d stomped frame id %0d does not end in the complement of its FCS",
+              egress, side, id));
+      end else begin
+        check(!tuser, $sformatf("egress %0d side %0d frame with tuser set", egress, side));
+        check(d.size() >= MIN_FRAME_OCTETS, $sformatf(
+              "egress %0d side %0d frame of %0d octets", egress, side, d.size()));
+        check(fcs_ok(d), $sformatf(
+              "egress %0d side %0d frame with bad FCS (%0d octets, id %0d)",
+              egress,
+              side,
+              d.size(),
+              read_id(
+                  d
+              )
+              ));
+      end
+      check(id >= 0, $sformatf("egress %0d: frame without a testbench id", egress));
       if (!by_key.exists(key) && late.exists(key)) begin
         late_arrivals++;
         if (late_arrivals <= 5)
@@ -489,7 +521,7 @@ package bj_tb_pkg;
             e.data.size()
         );
       foreach (d[i])
-      if (d[i] != e.data[i])
+      if (d[i] != e.data[i] && !(stomped && i >= d.size() - MCRC_OCTETS))
         $fatal(
             1,
             "FAIL %s: egress %0d frame id %0d octet %0d is %02x, expected %02x",
@@ -566,6 +598,7 @@ package bj_tb_pkg;
       end
       void'(l.items.pop_front());
       remove_key(e);
+      if (ct != null) ct.copy_left(e, egress, side);
       delivered++;
       tx_frames[egress][side]++;
       stats.tx_frame(egress, (egress == MGMT_PORT) ? e.side : side, d, e.tclass);
@@ -716,6 +749,7 @@ package bj_tb_pkg;
       learn_reset();
       psfp_reset();
       stats = new();
+      if (ct != null) ct.reset();
     endfunction
 
     // Register map description: kind, writable mask and reset value
@@ -1059,6 +1093,7 @@ package bj_tb_pkg;
       if (p == MGMT_PORT) side = class_preempt(MGMT_PORT, f.sb.tclass);
       else side = f.side;
       f.ctx = 2 * p + side;
+      if (ct != null) ct.frame_start(f);
       if (len <= KEEP_W) begin
         rx_drop[p][DROP_IDX_SHORT]++;
         stats.rx_drop(p, DROP_IDX_SHORT);
@@ -1084,12 +1119,14 @@ package bj_tb_pkg;
         irq_event(IRQ_RX_ERR);
         psfp_errored(f);
         commit[DROP_RX_ERROR]++;
+        if (ct != null && ct.ct_enabled(p) && side == SIDE_EXP) forward(f, err);
         return;
       end
       forward(f);
     endfunction
 
-    function void forward(bj_frame f);
+    // With err set, only a stomped cut-through copy can come of the frame
+    function void forward(bj_frame f, int err = -1);
       octets_t d;
       int p;
       int kind;
@@ -1106,6 +1143,9 @@ package bj_tb_pkg;
       bit looked_up;
       int flt;
       bit keep_all;
+      int ct_pred;
+      bj_ct_frame ct_frame;
+      bit stomp;
       d = f.data;
       p = f.port;
       for (int i = 0; i < 6; i++) da[47-8*i-:8] = d[i];
@@ -1136,6 +1176,7 @@ package bj_tb_pkg;
         flt = psfp_filter_of(f);
         if ((ctrl[5:4] == ACCEPT_TAGGED && kind != 2) ||
             (ctrl[5:4] == ACCEPT_UNTAGGED && kind == 2) || (ctrl[3] && !vlan[p])) begin
+          if (err >= 0) return;
           if (flt >= 0) psfp_report(flt, PSFP_DROP_OTHER);
           commit[DROP_VLAN]++;
           return;
@@ -1162,22 +1203,38 @@ package bj_tb_pkg;
       for (int q = 0; q < NUM_PORTS; q++)
         if (!port_enabled(q) && reason != REASON_TRAP) dest[q] = 0;
       if (dest == 0) begin
+        if (err >= 0) return;
         if (looked_up) learn_source(p, sa, fid, 0);
         if (flt >= 0) psfp_report(flt, PSFP_DROP_OTHER);
         commit[DROP_NO_DEST]++;
         return;
       end
-      if (flt >= 0) begin
+      stomp = err >= 0;
+      if (flt >= 0 && err < 0) begin
         bj_drop_e cause;
         cause = psfp_commit(flt, f, cls);
         if (cause != DROP_NONE) begin
           if (looked_up) learn_source(p, sa, fid, 0);
           commit[cause]++;
-          return;
+          if (cause != DROP_MAX_SDU || ct == null) return;
+          stomp = 1;
         end
       end
-      if (looked_up) learn_source(p, sa, fid, 1);
-      if (flt < 0 || !frame_loose) commit[DROP_NONE]++;
+      if (looked_up && !stomp) learn_source(p, sa, fid, 1);
+      if (!stomp && (flt < 0 || !frame_loose)) commit[DROP_NONE]++;
+
+      // Cut-through decision; a stomped copy exists only when the frame cut through, and a
+      // frame that cut through counts as enqueued whatever its end
+      ct_pred = CT_STORED;
+      if (ct != null) begin
+        ct_frame = ct.predict(f, cls, dest, flt >= 0 && filter_tbl[flt][20], stomp);
+        ct_pred  = ct_frame.pred;
+      end
+      if (stomp && ct_pred == CT_STORED) return;
+      if (stomp && ct_pred == CT_CUT) begin
+        commit[(err >= 0) ? DROP_RX_ERROR : DROP_MAX_SDU]--;
+        commit[DROP_NONE]++;
+      end
       for (int q = 0; q < NUM_PORTS; q++) begin
         if (dest[q]) begin
           bj_expect e;
@@ -1188,7 +1245,8 @@ package bj_tb_pkg;
           e.tclass = cls;
           e.side = class_preempt(q, cls);
           e.check_side = check_side && q != MGMT_PORT;
-          e.optional = flt >= 0 && frame_loose;
+          e.optional = flt >= 0 && frame_loose || stomp && ct_pred == CT_EITHER;
+          e.stomp = stomp;
           if (keep_all) e.data = d;
           else e.data = edit(d, kind, vlan[9+q], pcp, vid);
           if (q == MGMT_PORT) begin
@@ -1203,6 +1261,7 @@ package bj_tb_pkg;
               e.sb.ts = {t.sec[47:0], t.ns()};
             end
           end
+          if (ct != null) ct.add_copy(e, ct_frame);
           sb.add(e);
         end
       end
@@ -1312,10 +1371,12 @@ package bj_tb_pkg;
   bj_ref_model model;
 
   `include "bj_tb_gate_model.svh"
+  `include "bj_tb_ct_model.svh"
 
   function automatic void env_init();
     sb = new();
     model = new(sb);
+    ct = new(model);
     for (int p = 0; p < NUM_NET_PORTS; p++) begin
       wire_speed[p] = (p < NUM_FAST_PORTS) ? 3 : 2;
       rx_preempt_en[p] = 1;

@@ -18,6 +18,7 @@ package bj_tb_test_pkg;
     `include "bj_tests_stats.svh"
     `include "bj_tests_learn.svh"
     `include "bj_tests_psfp.svh"
+    `include "bj_tests_ct.svh"
   endclass
 
 endpackage

@@ -1507,6 +1507,6 @@ task run_test(string name);
     "stats_lines": test_stats_lines();
     "irq": test_irq();
     "egress_ts": test_egress_ts();
-    default: run_sched_test(name);
+    default: run_ct_test(name);
   endcase
 endtask
