@@ -334,6 +334,85 @@ Tests
      - Egress timestamps
      - See "Failures"
 
+Cut-through
+-----------
+
+The cut-through model (``dv/tb/bj_tb_ct_model.svh``) runs inside the
+reference model. For every frame that reaches a forwarding result it decides
+from the conditions of the specification whether the frame cuts through,
+using what it knows: the registers (``CT_ENABLE``, speeds, preemptable
+classes), the destinations, the stream filter's meter, the gate model's time
+to close, the copies still outstanding at each egress and the frame before
+in the same receive context. The decision comes about 10 cycles after the
+header's second beat, and a condition whose state may change within that
+window (an egress that goes idle, a frame that may still be in commit, a gate
+near its close, two frames decided close together for one egress) makes the
+prediction "either". A frame that ends in error, or over its stream's max
+SDU, gets a stomped copy when it cuts through and none when it is stored.
+
+A copy counts as cut through when its first beat was offered before the last
+beat of its frame came in. A stored copy can only start after that, so for
+frames longer on the ingress wire than the 64-cycle target plus a margin the
+two are told apart by timing alone. As each copy leaves, a predicted cut must
+have cut through within 64 cycles of the first beat in, a predicted store
+must not have started early, and a stomped copy must end with ``tuser`` and
+the complement of the FCS of the octets before it. The worst latency per
+speed pair is printed as ``FIGURE ct_latency_<in>_to_<out>``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``ct_latency``
+     - Every allowed speed pair (25 to 25, 25 to 10, 10 to 10, 2.5 to 2.5,
+       1 to 1 and slower egresses) with preemptable traffic on every port,
+       latency at most 64 cycles, a faster egress stored
+   * - ``ct_cond_preempt``, ``ct_cond_faster``, ``ct_cond_busy``,
+       ``ct_cond_queued``, ``ct_cond_gate``, ``ct_cond_pending``,
+       ``ct_cond_disabled``
+     - One condition each, with a control frame that must cut through. A
+       preemptable class at the egress, or a frame on the preemptable
+       context; a faster egress; an egress sending a cut-through or stored
+       frame; a frame of a closed class waiting in an express queue; the
+       class gate closing sooner than a 9,216-octet frame needs (3,084 ns at
+       25 Gb/s, 7,517 ns at 10 Gb/s); a runt in commit ahead of the frame,
+       where the model cannot fix the outcome, so at least one of 24 frames
+       must be stored; ``CT_ENABLE`` clear on the ingress, the egress or one
+       group member, a copy to port 8, and a disabled group member that
+       leaves the rest to cut through
+   * - ``ct_fcs_stomp``
+     - Bad FCS, ``tuser`` and over max SDU (a stream filter of 1,000 octets)
+       endings, each stomped, with the next frame of the context and frames
+       on other ports intact
+   * - ``ct_ring_free``
+     - 160 frames at 1 Gb/s, four pairs, then ``FREE_CELLS`` at its idle value
+   * - ``ct_runt``
+     - Runts of 22 to 63 octets at 25, 10, 2.5 and 1 Gb/s leave stomped at
+       their own length, and the frame behind each is intact
+   * - ``ct_two_claims``
+     - Two frames to one egress 0 to 3 cycles apart, exactly one cuts through
+   * - ``ct_order``
+     - A frame with a copy to port 8 (stored) followed by one of the same
+       class and context to the same egress, which must be stored behind a
+       long first frame and must never overtake
+   * - ``ct_slow``
+     - 1 to 1, 2.5 to 2.5, 2.5 to 1 and 10 to 1 Gb/s, with a 4,000-octet frame
+   * - ``ct_mcast``
+     - Broadcast and a three-port group cutting through to ports of mixed
+       speeds together
+   * - ``ct_edit``
+     - Tag removed, tag added and VID set on cut-through copies, with the
+       FCS recomputed, and stomped when the frame arrived bad
+   * - ``ct_reset``
+     - Reset at a random point under cut-through traffic on six pairs, three
+       times, then cut-through again and every cell back at idle
+
+Every test ends with the usual checks: each frame leaves each egress at most
+once, in order within its class and receive context, with a good FCS unless
+it was stomped, with no gap on the wire in mid-frame, and every counter,
+cell and descriptor at its idle value.
+
 Failures
 --------
 

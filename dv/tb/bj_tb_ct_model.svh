@@ -317,6 +317,10 @@ class bj_ct_model;
     longint rx_end;
     bit cut;
     bit long_frame;
+    if (e.stomp) begin
+      stats.tx[egress][TXS_ERR]++;
+      m.irq_event(IRQ_TX_ERR);
+    end
     if (egress < NUM_NET_PORTS && side == SIDE_EXP) begin
       foreach (exp_out[egress][i])
       if (exp_out[egress][i] == e) begin
@@ -346,13 +350,13 @@ class bj_ct_model;
     end
     case (fr.pred)
       CT_CUT: begin
-        check(latency <= CT_LATENCY_MAX, $sformatf(
-              "id %0d to egress %0d cut through with latency %0d cycles, above %0d", fr.id,
-              egress, latency, CT_LATENCY_MAX));
         if (long_frame)
           check(cut, $sformatf(
                 "id %0d to egress %0d was stored and forwarded (first beat out %0d cycles after the first in, last in at %0d), the model expects cut-through",
                 fr.id, egress, latency, rx_end - fr.t_first));
+        check(latency <= CT_LATENCY_MAX, $sformatf(
+              "id %0d to egress %0d started %0d cycles after its first beat in, above the %0d of cut-through",
+              fr.id, egress, latency, CT_LATENCY_MAX));
       end
       CT_STORED:
       check(!cut, $sformatf(

@@ -396,11 +396,16 @@ task test_ct_cond_disabled();
   ct_finish();
 endtask
 
-// Stomped endings: bad FCS, tuser, over the stream's max SDU; neighbours must be intact
+// Stomped endings: bad FCS, tuser, over the stream's max SDU (frames to port 3 above 1,000
+// octets); the frames around them must be intact
 task test_ct_fcs_stomp();
   int all_ports[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
   ct_setup(ct_fast_speeds);
   ct_background_class();
+  // Frames to port 3 pass stream filter 1, with a max SDU of 1,000 octets and no meter
+  psfp_write(TBL_STREAM_ID, 1, sid_da_vid(station_mac(3), 1, 1));
+  psfp_write(TBL_FILTER, 1, filter_word(1000, 1));
+  sgate_set(1, 1);
   for (int n = 0; n < 12; n++) begin
     bj_frame bad;
     bj_frame after;
