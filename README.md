@@ -118,7 +118,8 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 - Express cut-through is not built, so the cut-through latency target and the
   cut-through review cases (DR3, R1, R2, the ring of DR6, the claim of R6) are
-  open.
+  open. Their top-level tests (`ct_*`, see `doc/verification.rst`) are in the
+  suite and fail until it is merged.
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
   reason there. They stay in the suite.
 - `tb_bm_storm`: at 25 Gb/s in aligned storms the first frame read of a side
