@@ -118,11 +118,13 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- The transmit side of cut-through is not wired at the top level yet, so
-  `ct_idle` is held low there and no frame cuts through. The cut-through
-  latency target and the top-level runs of the cut-through review cases (DR3,
-  R1, R2, DR6, R6) are open. The receive record and the commit decision pass
-  their unit tests (`tb_rx_adapter`, `tb_commit`).
+- Express cut-through is built and wired: the receive progress record and
+  ring, the decision and claims in commit, and the transmit side. The
+  cut-through latency target and the top-level cut-through tests (`ct_*`, see
+  `doc/verification.rst`) are not yet passing; the failing ones are listed in
+  `dv/tests/known_failures.txt`.
+- A stream gate's octet limit is checked only at the end record, so a
+  cut-through frame that exceeds it is counted as discarded by PSFP but sent.
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
   reason there. They stay in the suite.
 - `tb_bm_storm`: at 25 Gb/s in aligned storms the first frame read of a side
