@@ -2457,155 +2457,6 @@ Limits
    * - Express delay
      - 8 cycles from eligibility to the first beat
 
-Cut-through
------------
-
-Transmit side
-~~~~~~~~~~~~~
-
-A cut-through copy reaches a network port as a claim (``ct_claim_i``) and,
-a few cycles later, as an express descriptor with ``desc.cut`` set,
-``desc.len`` 0 and ``desc.cells`` 0. From the claim on, the port's cut-through
-reader follows the progress record of the ingress context named by the claim,
-``ct_prog_i[claim.ingress]``, and the descriptor's ``port_of(desc.stream)``
-and ``desc.tag`` must name the same frame. The reader takes the frame's beats
-in order, each beat ``n`` from one of two places:
-
-* the ingress ring, while ``beats - CT_RING_BEATS <= n < beats`` and the record
-  still shows the frame (``active`` set and ``tag`` equal to the claim's),
-* the cell that holds it (cell ``n / 4``), once that cell is written and its
-  row has been read back from the banks.
-
-Either source gives the same octets, so a frame can change source at any beat.
-When neither has beat ``n`` the reader waits. A beat is passed on only when
-it is known whether it is the frame's last, which is when the next beat is
-there, when the record shows ``done`` for the frame, or when the beat ends a
-row flagged ``last``.
-
-Claim and start
-^^^^^^^^^^^^^^^
-
-A claim makes the express side of the port claimed from the claim's cycle
-until the claimed frame's last beat has been taken and every read of its
-cells has been issued. While the side is claimed it starts no other frame,
-and it selects the claimed frame as soon as it is the front entry of its
-class and eligible by the rules of section "Transmission". The claimed
-frame's descriptor is staged at once, because its cells are not read ahead.
-Commit must not claim a side that is not idle (see ``ct_idle_o`` below), and
-it claims only copies the queue manager accepts.
-
-The first beat of a cut-through frame is offered once the ingress context has
-received the following number of beats of the frame, or the whole frame. The
-figure depends on the egress speed only.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Egress speed
-     - Beats received before the first beat is offered
-   * - 25 Gb/s
-     - 24
-   * - 10 Gb/s
-     - 10
-   * - 2.5 Gb/s
-     - 3
-   * - 1 Gb/s
-     - 1
-
-This lead keeps a frame from running dry when the ingress context stops
-taking beats for a while. A cell write can wait 41 cycles, and the context
-keeps taking beats into its second cell buffer for four beats of that wait,
-so with the 2-cycle check the ingress can stand still for at most
-``43 - 4 * r_in`` cycles, where ``r_in`` is the ingress time per beat
-(1.64, 4.10, 16.4 and 41.0 cycles at 25, 10, 2.5 and 1 Gb/s). A reader that
-starts ``k`` beats behind and sends one beat every ``r_out`` cycles rides out
-that pause when ``k * r_out - r_in`` is at least the pause. The table takes
-the worst ingress speed allowed for each egress speed (ingress never slower
-than egress). For example at 25 Gb/s to 25 Gb/s the pause is 36.4 cycles and
-``k`` = 24 gives 37.7. After a pause the MAC's receive FIFO delivers one beat
-per cycle, so the ingress regains its lead faster than the reader spends it.
-
-The first beat is offered 4 cycles after selection when the lead is already
-there, as for a stored frame. So the latency from the first beat in to the
-first beat out is the forwarding and commit delay, the selection, and the
-lead where that is longer: about 24 x 1.64 + 5 = 44 cycles at 25 Gb/s.
-
-Reading from the banks
-^^^^^^^^^^^^^^^^^^^^^^
-
-The reader issues a read of every cell of the frame, in order, through the
-express read stream of its port, with ``rd_req.fanout``, ``stream`` and
-``aclass`` from the descriptor as for a stored copy. Cell 0 is
-``desc.head``. The address of each later cell is taken from the ring (the
-``addr`` of a beat of that cell) or from ``next1`` of the row before it. A
-read of cell ``c`` is issued only when its write has completed:
-
-* while the record shows the frame, once ``cells > c``,
-* after the record has moved on to a later frame or shows none, once
-  ``settled`` is set, and only for cells that belong to the frame (cell 0,
-  and a cell whose predecessor's row was not flagged ``last``).
-
-Every read both returns the row and counts the copy in the cell's read count,
-so the cell is freed when the last copy has read it, whether its beats were
-sent from the ring or from that row. A row that comes back for beats already
-sent from the ring is dropped. The reader keeps at most four rows that are
-read but not yet sent, which is 65 cycles of a 10 Gb/s egress and covers the
-35-cycle read wait with a read in flight.
-
-The ring depth follows from the bank bounds. A beat that has left the ring is
-only readable once its cell is written (up to 41 cycles of write wait and 2 of
-check after the cell's fourth beat) and read (up to 35 cycles of wait and
-``RD_LAT``), so up to 81 cycles after the cell's last beat arrived. The ring
-must therefore hold ``81 / r_in + 3`` beats for a reader that trails by more
-than the ring, which is 53 beats at 25 Gb/s ingress, 23 at 10 Gb/s and 9 at
-2.5 Gb/s. A reader that trails by fewer beats than the ring always finds its
-beats there.
-
-The record must keep ``active`` and ``tag`` for a frame from its first beat
-until the first beat of the context's next frame, with ``beats`` counting only
-the beats that go into cells (a truncated frame stops at its closing cell).
-``done`` and ``err`` must appear no later than the record in which ``beats``
-first includes the last beat, or the reader waits for them before it passes
-the last beat on. ``settled`` is set when every cell of every frame before the
-one shown is written (every frame, when none is shown).
-
-Stomping and FCS
-^^^^^^^^^^^^^^^^
-
-The transmit side always computes the FCS of a cut-through frame as it sends
-it and replaces the received one. A cut-through frame is stomped when any of
-these holds:
-
-* the record shows ``err`` with ``done`` for the frame (receive error, FCS
-  mismatch, runt, truncated, oversize),
-* the frame's last row has ``err`` set, for a frame whose end came from the
-  banks,
-* the frame's length ``L`` (octets received, FCS included) is above the
-  claim's ``max_sdu`` and ``max_sdu`` is not 0.
-
-A stomped frame leaves with ``tuser`` set on its last beat, and its last four
-octets are the complement of the FCS computed over the octets sent before
-them, so it fails the FCS check at the next hop whatever it carried when it
-arrived. A frame that is not stomped leaves with the computed FCS, which for
-an unedited good frame equals the received one. A runt that cut through
-leaves as received, ending at its head cell, and is stomped.
-
-Egress edits apply to a cut-through frame as to a stored one, with the sent
-length ``L'`` following from the ``L`` found at the end of the frame, except
-that a runt whose tag is popped is not padded (its body is ``L - 8`` octets).
-The FCS of an edited frame is the one computed over the edited octets,
-complemented when the frame is stomped.
-
-Idle
-^^^^
-
-``ct_idle_o[p]`` is high when the express side of port ``p`` carries no frame
-(none selected, none in flight, none left in its output register), no
-express class has a head in its queue or a popped frame in the port, and no
-claim is outstanding. It is registered, so it goes low one cycle after the
-event that makes the side busy. The management port has no cut-through and
-no ``ct_idle_o`` bit.
-
 Rules for features not yet built
 --------------------------------
 

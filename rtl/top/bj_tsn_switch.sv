@@ -500,20 +500,18 @@ module bj_tsn_switch
   // Transmit ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tx
     logic preempt_active;
-    bj_ct_claim_t ct_claim_off;
-    bj_ct_prog_t [NUM_NET_PORTS-1:0] ct_prog_off;
-    logic unused_ct_idle;
-
-    // Cut-through inputs stay quiet until commit drives them
-    always_comb begin
-      ct_claim_off = '0;
-      for (int i = 0; i < NUM_NET_PORTS; i++) ct_prog_off[i] = '0;
-    end
+    bj_ct_claim_t ct_claim_port;
+    logic ct_idle_port;
 
     if (p < NUM_NET_PORTS) begin : g_net
       assign preempt_active = preempt_active_i[p];
+      assign ct_claim_port = ct_claim[p];
+      assign ct_idle[p] = ct_idle_port;
     end else begin : g_mgmt
+      logic unused_ct_idle;
       assign preempt_active = 1'b0;
+      assign ct_claim_port = '0;
+      assign unused_ct_idle = ct_idle_port;
     end
 
     bj_tx_port #(
@@ -543,9 +541,9 @@ module bj_tsn_switch
         .exp_eligible_o  (exp_eligible[p]),
         .tx_stat_o       (tx_stat[2*p+:NUM_SIDES]),
         .ts_evt_o        (ts_evt[p]),
-        .ct_claim_i      (ct_claim_off),
-        .ct_prog_i       (ct_prog_off),
-        .ct_idle_o       (unused_ct_idle)
+        .ct_claim_i      (ct_claim_port),
+        .ct_prog_i       (ct_prog),
+        .ct_idle_o       (ct_idle_port)
     );
   end
 
@@ -589,12 +587,8 @@ module bj_tsn_switch
   `BJ_ASSERT_KNOWN(TopHoldKnown, hold_req_o)
   `BJ_ASSERT_KNOWN(TopIrqKnown, irq_o)
 
-  // The transmit side of cut-through is not wired yet, so no port is idle
-  // for it and no frame cuts through
-  assign ct_idle = '0;
-
   logic unused_ct;
-  assign unused_ct = ^{ct_prog, ct_claim, rx_ct_prog[MGMT_PORT]};
+  assign unused_ct = ^rx_ct_prog[MGMT_PORT];
 
   // Commit reads its pending counts itself, and its port serves the unit testbench
   logic unused_pending;
