@@ -187,10 +187,17 @@ module bj_tx_ct_reader
   assign fill_cell = FRAME_CELLS_W'(fill_q >> 2);
   assign fill_part = fill_q[1:0];
 
+  // The ring data keeps its value through reset, beats qualifies it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snap_q       <= '0;
-      snap_valid_q <= 1'b0;
+      snap_q.active  <= 1'b0;
+      snap_q.tag     <= '0;
+      snap_q.beats   <= '0;
+      snap_q.cells   <= '0;
+      snap_q.done    <= 1'b0;
+      snap_q.err     <= 1'b0;
+      snap_q.settled <= 1'b0;
+      snap_valid_q   <= 1'b0;
     end else begin
       snap_q       <= prog_i[snap_sel];
       snap_valid_q <= claim_i.valid || (track_q && !finish);
