@@ -1262,10 +1262,37 @@ than egress). For example at 25 Gb/s to 25 Gb/s the pause is 36.4 cycles and
 ``k`` = 24 gives 37.7. After a pause the MAC's receive FIFO delivers one beat
 per cycle, so the ingress regains its lead faster than the reader spends it.
 
-The first beat is offered 4 cycles after selection when the lead is already
-there, as for a stored frame. So the latency from the first beat in to the
-first beat out is the forwarding and commit delay, the selection, and the
-lead where that is longer: about 24 x 1.64 + 5 = 44 cycles at 25 Gb/s.
+The first beat also waits until a few beats are at hand, in the ring or in
+rows already read back: 8, 4, 2 and 1 beats at 25, 10, 2.5 and 1 Gb/s egress,
+or the rest of the frame. This only delays a frame whose first beats must
+come from the banks, which gives its reads a head start over the wire.
+
+With the beats at hand, the first beat is offered about 10 cycles after the
+copy reaches the head of its queue: the pop, 3 cycles of length-aware gating
+on the new front entry, the selection, and 4 cycles through the editor. The
+latency from the first beat in to the first beat out is therefore the
+decision delay plus about 11 cycles, or the lead where that is longer. The
+unit testbench, which claims 12 cycles after the second beat and shows the
+copy at its queue head 3 cycles after the claim, measures these worst
+figures with other frames of the context before and after:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ingress to egress
+     - First beat in to first beat out
+   * - 25 to 25 Gb/s
+     - 44 cycles
+   * - 10 to 10 Gb/s
+     - 43 cycles
+   * - 2.5 to 2.5 Gb/s
+     - 41 cycles
+   * - 1 to 1 Gb/s
+     - 65 cycles
+
+At 1 Gb/s the second beat alone comes 41 cycles after the first, so the
+figure is the decision delay and the transmit share above, and it misses the
+64-cycle target by one cycle in that bench.
 
 Reading from the banks
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1295,8 +1322,8 @@ check after the cell's fourth beat) and read (up to 35 cycles of wait and
 ``RD_LAT``), so up to 81 cycles after the cell's last beat arrived. The ring
 must therefore hold ``81 / r_in + 3`` beats for a reader that trails by more
 than the ring, which is 53 beats at 25 Gb/s ingress, 23 at 10 Gb/s and 9 at
-2.5 Gb/s. A reader that trails by fewer beats than the ring always finds its
-beats there.
+2.5 Gb/s, all within the 64 beats of ``CT_RING_BEATS``. A reader that trails
+by fewer beats than the ring always finds its beats there.
 
 The record must keep ``active`` and ``tag`` for a frame from its first beat
 until the first beat of the context's next frame, with ``beats`` counting only

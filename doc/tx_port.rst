@@ -426,6 +426,23 @@ length of a frame below 68 octets is the 60-octet pad. A stomped frame has
 leaves the FCS register uncomplemented, so the complement of the good FCS
 goes out.
 
+Cell addresses go into an eight-entry FIFO in order. While the record shows
+the frame, the reader learns them from the ring, one cell per cycle, from the
+claim on. Once it has missed one (the ring moved past it, or the record moved
+on), it takes them from the rows: ``next1`` of the row just returned when that
+is the next address wanted, and ``next2`` one cycle later, so that two reads
+are in flight as in the stored reader. A ``next2`` is only a hint. A read of a
+cell waits until the cell is known to be part of the frame, from ``cells``
+while the record shows the frame, from the length once ``done`` was seen, or
+from every earlier row having come back without ``last``.
+
+The first beat waits for the lead in the record and for a few beats at hand
+(the beat queue, rows, and ring beats past the reader), 8, 4, 2 or 1 by
+egress speed.
+Without the second rule a frame claimed after it had left the ring went out
+as soon as its first row came back, and the chain of reads behind it ran
+dry under 50 % bank grants.
+
 ``ct_idle_o`` is registered from: no claim outstanding or arriving, the
 express side not busy, and no express class with a queue head or a popped
 frame.
@@ -461,6 +478,23 @@ event lost in the merge.
 
 Testbench
 ---------
+
+``tb_tx_ct`` runs port 2 with a model of port 5's express receive context
+(beats at the ingress rate, cells written in order after a random wait of 2 to
+10 or 2 to 20 cycles, the progress record with its ring), the claim and the
+queue, the banks and a sink that takes beats at the egress line rate. It
+checks every octet and ``tuser`` against the frame model, that every cell of a
+cut-through frame is read exactly once and never before its write, and that no
+other cell is read, that ``tvalid`` never drops inside a frame, that the first
+beat never comes before the lead, and the 64-cycle latency at 25, 10 and
+2.5 Gb/s egress. The cases are every allowed speed pair with quiet banks and
+with 50 % read grants, six 1 Gb/s frames that must find every beat in the
+ring, twelve long frames at 25 Gb/s, runts, FCS and receive errors and an
+oversize SDU at 25 and 1 Gb/s, pushed, popped and rewritten tags at three
+speeds (good, bad and runt), claims made after the frame left the record,
+``done`` three cycles late, and twenty random frames with ingress pauses of
+30 cycles.
+
 
 ``tb_tx_port`` runs on port 8 with the gearbox, and ``tb_tx_port_net`` runs
 the same bench on port 0. Both check every octet, ``tuser`` and the host
