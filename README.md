@@ -118,11 +118,18 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- The transmit side of cut-through is not wired at the top level yet, so
-  `ct_idle` is held low there and no frame cuts through. The cut-through
-  latency target and the top-level runs of the cut-through review cases (DR3,
-  R1, R2, DR6, R6) are open. The receive record and the commit decision pass
-  their unit tests (`tb_rx_adapter`, `tb_commit`).
+- Cut-through is wired end to end, but the top-level testbench has not been
+  built and run with it, so the latency target per speed pair and the
+  top-level runs of the cut-through review cases (DR3, R1, R2, DR6, R6) are
+  open. The receive record, the commit decision and the transmit side pass
+  their unit tests (`tb_rx_adapter`, `tb_commit`, `tb_tx_ct`). In `tb_tx_ct`
+  the first beat in to first beat out is 44, 43, 41 and 65 cycles at 25, 10,
+  2.5 and 1 Gb/s, so 1 Gb/s misses the 64-cycle target by one cycle there.
+- Each network port's cut-through reader registers the claimed context's whole
+  progress record, ring included (about 10,300 flops per port with the
+  64-beat ring).
+- A claimed side starts no stored express frame until the claimed frame's last
+  cell has been read, which can be up to the write wait after its last beat.
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
   reason there. They stay in the suite.
 - `tb_bm_storm`: at 25 Gb/s in aligned storms the first frame read of a side
