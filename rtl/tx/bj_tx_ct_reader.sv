@@ -58,6 +58,16 @@ module bj_tx_ct_reader
     logic     first;
   } beat_entry_t;
 
+  typedef struct packed {
+    logic                     active;
+    logic [TAG_W-1:0]         tag;
+    logic [BEAT_IDX_W-1:0]    beats;
+    logic [FRAME_CELLS_W-1:0] cells;
+    logic                     done;
+    logic                     err;
+    logic                     settled;
+  } record_t;
+
   // Lead in beats before the first beat is offered
   function automatic logic [BEAT_IDX_W-1:0] lead_of(input bj_speed_e speed);
     case (speed)
@@ -85,7 +95,8 @@ module bj_tx_ct_reader
   logic [PORT_W-1:0] ingress_q;
   logic [TAG_W-1:0] tag_q;
   logic [LEN_W-1:0] max_sdu_q;
-  bj_ct_prog_t snap_q;
+  record_t snap_q;
+  bj_ct_beat_t [CT_RING_BEATS-1:0] ring_q;
   logic snap_valid_q;
   logic lost_q;
   logic done_q;
@@ -187,21 +198,25 @@ module bj_tx_ct_reader
   assign fill_cell = FRAME_CELLS_W'(fill_q >> 2);
   assign fill_part = fill_q[1:0];
 
-  // The ring data keeps its value through reset, beats qualifies it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snap_q.active  <= 1'b0;
-      snap_q.tag     <= '0;
-      snap_q.beats   <= '0;
-      snap_q.cells   <= '0;
-      snap_q.done    <= 1'b0;
-      snap_q.err     <= 1'b0;
-      snap_q.settled <= 1'b0;
-      snap_valid_q   <= 1'b0;
+      snap_q       <= '0;
+      snap_valid_q <= 1'b0;
     end else begin
-      snap_q       <= prog_i[snap_sel];
-      snap_valid_q <= claim_i.valid || (track_q && !finish);
+      snap_q.active  <= prog_i[snap_sel].active;
+      snap_q.tag     <= prog_i[snap_sel].tag;
+      snap_q.beats   <= prog_i[snap_sel].beats;
+      snap_q.cells   <= prog_i[snap_sel].cells;
+      snap_q.done    <= prog_i[snap_sel].done;
+      snap_q.err     <= prog_i[snap_sel].err;
+      snap_q.settled <= prog_i[snap_sel].settled;
+      snap_valid_q   <= claim_i.valid || (track_q && !finish);
     end
+  end
+
+  // Ring data needs no reset, beats qualifies it
+  always_ff @(posedge clk_i) begin
+    ring_q <= prog_i[snap_sel].ring;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -267,7 +282,7 @@ module bj_tx_ct_reader
   assign row_next1 = rd_rsp_valid_i && !rd_rsp_row_i.last && rsp_index_q + 1'b1 == learn_q;
   assign hint_push = hint_valid_q && hint_index_q == learn_q;
   assign learn_push = (ring_push || row_next1 || hint_push) && learn_ready;
-  assign learn_in = ring_push ? snap_q.ring[learn_slot].addr
+  assign learn_in = ring_push ? ring_q[learn_slot].addr
       : row_next1 ? rd_rsp_row_i.next1 : hint_addr_q;
   assign learn_pop = started_q && !addr_ok_q && learn_valid && !start_i;
 
@@ -421,7 +436,7 @@ module bj_tx_ct_reader
   assign ring_ok = in_ring && (snap_q.beats > fill_q + 1'b1 || done_now);
 
   always_comb begin
-    ring_beat = snap_q.ring[CT_RING_W'(fill_q)].beat;
+    ring_beat = ring_q[CT_RING_W'(fill_q)].beat;
     if (!ring_last) ring_beat.keep = '1;
     ring_beat.last = ring_last;
     ring_beat.err  = ring_last && err_now;
@@ -497,7 +512,7 @@ module bj_tx_ct_reader
   always_comb begin
     ring_next_octets = '0;
     for (int i = 0; i < KEEP_W; i++) begin
-      ring_next_octets += CountOctetW'(snap_q.ring[CT_RING_W'(fill_q)].beat.keep[i]);
+      ring_next_octets += CountOctetW'(ring_q[CT_RING_W'(fill_q)].beat.keep[i]);
     end
   end
 
@@ -511,7 +526,7 @@ module bj_tx_ct_reader
   end
   assign beat_first_o = bq_q[0].first;
   assign beat_peek_o = bq_count_q >= BeatCountW'(2) ? bq_q[1].beat.data[31:0]
-      : snap_q.ring[CT_RING_W'(fill_q)].beat.data[31:0];
+      : ring_q[CT_RING_W'(fill_q)].beat.data[31:0];
 
   // Done once the beats are out and every cell is read
   assign finish = started_q && fill_end_q && bq_count_q == '0 && issue_q == cells_total_q
@@ -525,7 +540,7 @@ module bj_tx_ct_reader
                         start_desc_i.tag, start_desc_i.qclass, start_desc_i.edit, start_desc_i.vid,
                         start_desc_i.pcp, start_desc_i.reason, start_desc_i.cut,
                         start_desc_i.ts_req, start_desc_i.ts_tag, row_in_ready,
-                        snap_q.ring, learn_count};
+                        learn_count, ring_q};
 
   `BJ_ASSERT(CtClaimIdle, claim_i.valid |-> !track_q)
   `BJ_ASSERT(CtStartClaimed, start_i |-> track_q && !started_q)
