@@ -118,11 +118,18 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- Express cut-through is built and wired: the receive progress record and
-  ring, the decision and claims in commit, and the transmit side. The
-  cut-through latency target and the top-level cut-through tests (`ct_*`, see
-  `doc/verification.rst`) are not yet passing; the failing ones are listed in
-  `dv/tests/known_failures.txt`.
+- Cut-through is wired end to end. The latency target per speed pair and the
+  top-level cut-through tests (`ct_*`, see `doc/verification.rst`) are not
+  yet passing; the failing ones are listed in `dv/tests/known_failures.txt`.
+  The receive record, the commit decision and the transmit side pass their
+  unit tests (`tb_rx_adapter`, `tb_commit`, `tb_tx_ct`). In `tb_tx_ct`
+  the first beat in to first beat out is 44, 43, 41 and 65 cycles at 25, 10,
+  2.5 and 1 Gb/s, so 1 Gb/s misses the 64-cycle target by one cycle there.
+- Each network port's cut-through reader registers the claimed context's whole
+  progress record, ring included (about 10,300 flops per port with the
+  64-beat ring).
+- A claimed side starts no stored express frame until the claimed frame's last
+  cell has been read, which can be up to the write wait after its last beat.
 - A stream gate's octet limit is checked only at the end record, so a
   cut-through frame that exceeds it is counted as discarded by PSFP but sent.
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
