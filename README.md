@@ -97,7 +97,7 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Initialization after reset | 16,384 cycles | 4,096 cycles | `regs` |
 | First register access after reset | first cycle | handshake in the first cycle | `regs`, `reset_traffic` |
 | Statistics counter read | 8 cycles | 6 cycles | `stats_lines` |
-| Cut-through latency | 64 cycles | not built | |
+| Cut-through latency | 64 cycles | not measured at the top level yet | `ct_latency` |
 | Gate accuracy | first cycle at or after the time | 101 hold edges and 43 first starts exact across swaps (`gate_swap_past`); the full check fails (see known issues) | `gate_accuracy` |
 
 The throughput window is 200,000 cycles after warm-up, with every egress
@@ -118,9 +118,11 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- Cut-through is wired end to end. The latency target per speed pair and the
-  top-level cut-through tests (`ct_*`, see `doc/verification.rst`) are not
-  yet passing; the failing ones are listed in `dv/tests/known_failures.txt`.
+- Cut-through is wired end to end, but the top-level testbench has not been
+  run with it: its build with the 64-beat rings did not finish within 40
+  minutes at `-O1` with two jobs. The latency target per speed pair and the
+  top-level cut-through tests (`ct_*`, see `doc/verification.rst`) are open
+  and listed in `dv/tests/known_failures.txt`.
   The receive record, the commit decision and the transmit side pass their
   unit tests (`tb_rx_adapter`, `tb_commit`, `tb_tx_ct`). In `tb_tx_ct`
   the first beat in to first beat out is 44, 43, 41 and 65 cycles at 25, 10,
