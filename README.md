@@ -118,11 +118,11 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- Cut-through is wired end to end, but the top-level testbench has not been
-  run with it: its build with the 64-beat rings did not finish within 40
-  minutes at `-O1` with two jobs. The latency target per speed pair and the
-  top-level cut-through tests (`ct_*`, see `doc/verification.rst`) are open
-  and listed in `dv/tests/known_failures.txt`.
+- Cut-through is wired end to end. Of the 17 top-level cut-through tests
+  (`ct_*`, see `doc/verification.rst`), 10 pass and 7 fail and are listed in
+  `dv/tests/known_failures.txt`, `ct_latency` among them, so the latency
+  target per speed pair is open. The top-level build at `-O1` with two jobs
+  takes about 40 minutes with the 64-beat rings, against about 4 before.
   The receive record, the commit decision and the transmit side pass their
   unit tests (`tb_rx_adapter`, `tb_commit`, `tb_tx_ct`). In `tb_tx_ct`
   the first beat in to first beat out is 44, 43, 41 and 65 cycles at 25, 10,
