@@ -322,7 +322,8 @@ low while ``hold_req_o`` is high, so that no preemptable frame starts under a
 hold.
 
 ``tuser`` is set on the last beat when the head row has ``err`` set. The FCS
-is not inverted yet.
+of a stored frame is not inverted, but that of a stomped cut-through frame is
+(see below).
 
 Frame start and express delay
 -----------------------------
@@ -383,6 +384,69 @@ inter-frame gap:
 These figures hold with queue heads refilled 3 cycles after a pop and bank
 grants 0 to 2 cycles late, on either side.
 
+Cut-through
+-----------
+
+On a network port the express side also has a cut-through reader
+(``bj_tx_ct_reader``). It takes the claim from commit, and from then on
+registers the progress record of the claimed ingress context once per cycle
+(an 8:1 choice of ``ct_prog_i`` by the claim's ingress port). The claimed
+frame's descriptor has ``cut`` set and stages nothing, so its entry is staged
+as soon as it is popped. While the claim is outstanding, ``bj_tx_port`` hides
+every express class whose front entry is not a cut-through descriptor from the
+selection, so no stored express frame can start on the claimed side.
+
+When the claimed frame is selected, the fetcher stays idle and the editor takes
+its raw beats from the reader instead. The reader fills a four-beat queue in
+beat order, one beat per cycle, from the ring when the beat is still there
+and from the head of its four-row FIFO otherwise. The ring goes first, so a
+slow frame never needs a bank row. A beat from the ring is only taken once
+the next beat is in the ring or the record shows ``done``, and a beat leaves
+the queue only with the next one behind it or as the last. The editor
+therefore learns the frame's length, and whether it is stomped, no later than
+with the raw beat before the last.
+
+The reader issues one read per cell, in order, as soon as the cell's write has
+completed and the row FIFO has room for the row (counting reads in flight).
+Cell 0 comes from ``desc.head``. Later addresses come from the ring, when a
+beat of that cell is there, or from ``next1`` of the previous row. The reads
+share the express read stream with the side reader through
+``bj_tx_ct_rdmux``, which gives the cut-through reader the stream unless the
+side reader's request is already waiting, and routes the responses back by a
+shift register of owners. A row whose beats have already gone out from the
+ring is dropped. The claim ends once every beat has gone to the editor, every
+cell has been read and every response has come back.
+
+The editor treats a cut-through frame as edited, whatever its edit, so it
+always computes the FCS. It starts with the largest length (0x3FFF octets)
+and, on the raw beat that first shows the length, subtracts the difference
+from its remaining body and real octet counts. For a popped tag the body
+length of a frame below 68 octets is the 60-octet pad. A stomped frame has
+``err`` on its last body beat, which sets ``tuser`` on the last beat and
+leaves the FCS register uncomplemented, so the complement of the good FCS
+goes out.
+
+Cell addresses go into an eight-entry FIFO in order. While the record shows
+the frame, the reader learns them from the ring, one cell per cycle, from the
+claim on. Once it has missed one (the ring moved past it, or the record moved
+on), it takes them from the rows: ``next1`` of the row just returned when that
+is the next address wanted, and ``next2`` one cycle later, so that two reads
+are in flight as in the stored reader. A ``next2`` is only a hint. A read of a
+cell waits until the cell is known to be part of the frame, from ``cells``
+while the record shows the frame, from the length once ``done`` was seen, or
+from every earlier row having come back without ``last``.
+
+The first beat waits for the lead in the record and for a few beats at hand
+(the beat queue, rows, and ring beats past the reader), 8, 4, 2 or 1 by
+egress speed.
+Without the second rule a frame claimed after it had left the ring went out
+as soon as its first row came back, and the chain of reads behind it ran
+dry under 50 % bank grants.
+
+``ct_idle_o`` is registered from: no claim outstanding or arriving, the
+express side not busy, and no express class with a queue head or a popped
+frame.
+
 Management port
 ---------------
 
@@ -414,6 +478,23 @@ event lost in the merge.
 
 Testbench
 ---------
+
+``tb_tx_ct`` runs port 2 with a model of port 5's express receive context
+(beats at the ingress rate, cells written in order after a random wait of 2 to
+10 or 2 to 20 cycles, the progress record with its ring), the claim and the
+queue, the banks and a sink that takes beats at the egress line rate. It
+checks every octet and ``tuser`` against the frame model, that every cell of a
+cut-through frame is read exactly once and never before its write, and that no
+other cell is read, that ``tvalid`` never drops inside a frame, that the first
+beat never comes before the lead, and the 64-cycle latency at 25, 10 and
+2.5 Gb/s egress. The cases are every allowed speed pair with quiet banks and
+with 50 % read grants, six 1 Gb/s frames that must find every beat in the
+ring, twelve long frames at 25 Gb/s, runts, FCS and receive errors and an
+oversize SDU at 25 and 1 Gb/s, pushed, popped and rewritten tags at three
+speeds (good, bad and runt), claims made after the frame left the record,
+``done`` three cycles late, and twenty random frames with ingress pauses of
+30 cycles.
+
 
 ``tb_tx_port`` runs on port 8 with the gearbox, and ``tb_tx_port_net`` runs
 the same bench on port 0. Both check every octet, ``tuser`` and the host

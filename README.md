@@ -63,7 +63,9 @@ What the RTL does today:
   commands, 64-bit statistics counters in per-group RAMs with read-modify-write
   pipelines, interrupts, and one egress timestamp FIFO per network port.
 
-Not built yet: express cut-through. Its rules are fixed in `doc/interface.rst`.
+Express cut-through is partly built: the progress record and beat ring of
+the express receive contexts, and the decision, length-zero enqueue and
+claims in commit. Its rules are in `doc/interface.rst`, section "Cut-through".
 
 ## Running the checks
 
@@ -96,7 +98,7 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Initialization after reset | 16,384 cycles | 4,096 cycles | `regs` |
 | First register access after reset | first cycle | handshake in the first cycle | `regs`, `reset_traffic` |
 | Statistics counter read | 8 cycles | 6 cycles | `stats_lines` |
-| Cut-through latency | 64 cycles | not built | |
+| Cut-through latency | 64 cycles | not measured at the top level yet | `ct_latency` |
 | Gate accuracy, engine | first cycle at or after the time | every change exact: 20,590 port gate changes, 6,507 hold edges, 173,830 stream gate changes, 10.9 M time-to-close checks over lists of 1, 2, 256 and random lengths with 32-cycle intervals, 77 swaps and 2 steps | `tb_time_gate` (`make build/unit/tb_time_gate/Vtb_time_gate`) |
 | Gate accuracy, top level | first cycle at or after the time | 101 hold edges and 43 first starts exact across swaps (`gate_swap_past`); 156 openings exact on ports 0 and 1, one start a cycle late on the 256-entry list (see known issues) | `gate_accuracy` |
 
@@ -118,9 +120,22 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- Express cut-through is not built, so the cut-through latency target and the
-  cut-through review cases (DR3, R1, R2, the ring of DR6, the claim of R6) are
-  open.
+- Cut-through is wired end to end. Of the 17 top-level cut-through tests
+  (`ct_*`, see `doc/verification.rst`), 10 pass and 7 fail and are listed in
+  `dv/tests/known_failures.txt`, `ct_latency` among them, so the latency
+  target per speed pair is open. The top-level build at `-O1` with two jobs
+  takes about 40 minutes with the 64-beat rings, against about 4 before.
+  The receive record, the commit decision and the transmit side pass their
+  unit tests (`tb_rx_adapter`, `tb_commit`, `tb_tx_ct`). In `tb_tx_ct`
+  the first beat in to first beat out is 44, 43, 41 and 65 cycles at 25, 10,
+  2.5 and 1 Gb/s, so 1 Gb/s misses the 64-cycle target by one cycle there.
+- Each network port's cut-through reader registers the claimed context's whole
+  progress record, ring included (about 10,300 flops per port with the
+  64-beat ring).
+- A claimed side starts no stored express frame until the claimed frame's last
+  cell has been read, which can be up to the write wait after its last beat.
+- A stream gate's octet limit is checked only at the end record, so a
+  cut-through frame that exceeds it is counted as discarded by PSFP but sent.
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
   reason there. They stay in the suite.
 - `tb_bm_storm`: at 25 Gb/s in aligned storms the first frame read of a side
