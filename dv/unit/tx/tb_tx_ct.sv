@@ -118,7 +118,6 @@ module tb_tx_ct
   int underruns = 0;
   int check_underrun = 1;
   int row_beats = 0;
-  bit dbg = 1'b0;
   int ring_beats = 0;
 
   // Results
@@ -478,14 +477,6 @@ module tb_tx_ct
         int c;
         c = int'(rd_req[SIDE_EXP].addr);
         if (owner[c] < 0 || !frames[owner[c]].ct) begin
-          $display("issue %0d done %0b total %0d match %0b lost %0b fill_end %0b ctot %0d cells %0d beats %0d settled %0b",
-            dut.u_adapter.g_ct.u_ct_reader.issue_q, dut.u_adapter.g_ct.u_ct_reader.done_q,
-            dut.u_adapter.g_ct.u_ct_reader.total_q, dut.u_adapter.g_ct.u_ct_reader.match,
-            dut.u_adapter.g_ct.u_ct_reader.lost_q, dut.u_adapter.g_ct.u_ct_reader.fill_end_q,
-            dut.u_adapter.g_ct.u_ct_reader.cells_total_q, dut.u_adapter.g_ct.u_ct_reader.snap_q.cells,
-            dut.u_adapter.g_ct.u_ct_reader.snap_q.beats, dut.u_adapter.g_ct.u_ct_reader.snap_q.settled);
-          $display("shown %0d len %0d written %0d ncells %0d tag %0d cells %p", shown, frames[shown].len,
-                   frames[shown].written, frames[shown].ncells, frames[shown].tag, frames[shown].cells);
           $fatal(1, "read of cell %0d outside every cut-through frame (cycle %0d)", c, cycle);
         end
         if (written_at[c] < 0 || written_at[c] >= cycle)
@@ -503,13 +494,6 @@ module tb_tx_ct
         if (f.first_out < 0) f.first_out = cycle;
       end
 
-      if (dbg && dut.u_adapter.g_side[0].u_editor.raw_fire)
-        $display("cyc %0d raw last %0b keep %h rem_q %0d rem_cur %0d endv %0d len %0d emit %0b",
-                 cycle, dut.u_adapter.g_side[0].u_editor.beat_i.last,
-                 dut.u_adapter.g_side[0].u_editor.beat_i.keep,
-                 dut.u_adapter.g_side[0].u_editor.rem_q, dut.u_adapter.g_side[0].u_editor.rem_cur,
-                 dut.u_adapter.g_side[0].u_editor.end_valid_i, dut.u_adapter.g_side[0].u_editor.end_len_i,
-                 dut.u_adapter.g_side[0].u_editor.emit);
       if (dut.u_adapter.g_ct.u_ct_reader.push) begin
         if (!dut.u_adapter.g_ct.u_ct_reader.in_ring) row_beats++;
         else ring_beats++;
@@ -517,14 +501,7 @@ module tb_tx_ct
 
       if (in_frame_out && tx_ready[SIDE_EXP] && !tx_valid[SIDE_EXP]) begin
         underruns++;
-        $display("underrun cyc %0d fill %0d bq %0d rowv %0b rowidx %0d issue %0d beats %0d cells %0d infl %0d lc %0d addrok %0b slot %0b wr %0b match %0b lost %0b",
-          cycle, dut.u_adapter.g_ct.u_ct_reader.fill_q, dut.u_adapter.g_ct.u_ct_reader.bq_count_q,
-          dut.u_adapter.g_ct.u_ct_reader.row_valid, dut.u_adapter.g_ct.u_ct_reader.row_head.index,
-          dut.u_adapter.g_ct.u_ct_reader.issue_q, dut.u_adapter.g_ct.u_ct_reader.snap_q.beats,
-          dut.u_adapter.g_ct.u_ct_reader.snap_q.cells, dut.u_adapter.g_ct.u_ct_reader.inflight_q,
-          dut.u_adapter.g_ct.u_ct_reader.learn_count, dut.u_adapter.g_ct.u_ct_reader.addr_ok_q,
-          dut.u_adapter.g_ct.u_ct_reader.slot_valid_q, dut.u_adapter.g_ct.u_ct_reader.written,
-          dut.u_adapter.g_ct.u_ct_reader.match, dut.u_adapter.g_ct.u_ct_reader.lost_q);
+        $display("%s: tvalid low in a frame in cycle %0d", TbName, cycle);
       end
 
       if (tx_valid[SIDE_EXP] && tx_ready[SIDE_EXP]) begin
