@@ -4,15 +4,14 @@ localparam int CT_ENABLE_BIT = 9;
 localparam int CT_LATENCY_MAX = 64;
 localparam int CT_GATE_OCTETS = MAX_FRAME_OCTETS;
 
-// Windows of the dynamic conditions, in cycles. The decision is made one cycle after the
-// forwarding result, which comes 9 cycles after the header's second beat; CT_DECIDE_SLACK
-// allows for a header waiting behind others. A stored frame is enqueued no sooner than
-// CT_COMMIT_MIN cycles after its last beat (FCS check, arbiter, policing), and commit then
-// counts its egress busy for CT_ENQUEUE_GUARD cycles. A condition whose state may change
-// inside the decision window gives CT_EITHER.
+// Windows of the dynamic conditions, in cycles. The decision comes 10 to 20 cycles after the
+// header's second beat (a header can wait up to 10 cycles for forwarding). A stored frame's
+// pending count drops no sooner than 17 cycles after its last beat, and its enqueue makes
+// commit count the egress busy for CT_ENQUEUE_GUARD cycles. A condition whose state may
+// change inside the decision window gives CT_EITHER.
 localparam int CT_DECIDE_AFTER = 10;
-localparam int CT_DECIDE_SLACK = 8;
-localparam int CT_COMMIT_MIN = 12;
+localparam int CT_DECIDE_SLACK = 10;
+localparam int CT_COMMIT_MIN = 16;
 localparam int CT_ENQUEUE_GUARD = 16;
 localparam int CT_IDLE_MARGIN = 24;
 localparam int CT_PENDING_CLEAR = 64;
