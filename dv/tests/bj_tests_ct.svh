@@ -220,7 +220,7 @@ task test_ct_cond_busy();
     ct_port(3, CT_SPEED_25G, 0);
     first = ct_frame(1518, 2, 3);
     ct_send(3, first, start);
-    wait_cycles(170);
+    wait_cycles(200);
     second = ct_frame(1000, 2, 1);
     ct_send(1, second, cycle);
     wait_quiet();

@@ -97,7 +97,10 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Initialization after reset | 16,384 cycles | 4,096 cycles | `regs` |
 | First register access after reset | first cycle | handshake in the first cycle | `regs`, `reset_traffic` |
 | Statistics counter read | 8 cycles | 6 cycles | `stats_lines` |
-| Cut-through latency | 64 cycles | not built | |
+| Cut-through latency, 25 to 25 Gb/s | 64 cycles | 45 cycles worst of 76 copies | `ct_edit`, `ct_mcast`, `ct_two_claims`, `ct_reset` |
+| Cut-through latency, 25 to 10, 25 to 2.5, 25 to 1 Gb/s | 64 cycles | 28, 29, 30 cycles worst | `ct_mcast` |
+| Cut-through latency, 10 to 10, 10 to 1 Gb/s | 64 cycles | 44, 26 cycles worst | `ct_reset`, `ct_cond_faster` |
+| Cut-through latency, 2.5 to 2.5, 1 to 1 Gb/s | 64 cycles | 2.5 to 1: 38 cycles; 1 to 1: 65 cycles seen, above target; 2.5 to 2.5 not measured yet | `ct_cond_faster`, `ct_ring_free` |
 | Gate accuracy | first cycle at or after the time | 101 hold edges and 43 first starts exact across swaps (`gate_swap_past`); the full check fails (see known issues) | `gate_accuracy` |
 
 The throughput window is 200,000 cycles after warm-up, with every egress
@@ -118,13 +121,14 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- The transmit side of cut-through is not wired at the top level yet, so
-  `ct_idle` is held low there and no frame cuts through. The cut-through
-  latency target and the top-level runs of the cut-through review cases (DR3,
-  R1, R2, DR6, R6) are open. The receive record and the commit decision pass
-  their unit tests (`tb_rx_adapter`, `tb_commit`).
-  The top-level cut-through tests (`ct_*`, see `doc/verification.rst`) are in
-  the suite and listed as failing until then.
+- Cut-through runs end to end. Of the top-level cut-through tests (`ct_*`, see
+  `doc/verification.rst`), `ct_cond_preempt`, `ct_cond_faster`,
+  `ct_cond_pending`, `ct_cond_disabled`, `ct_two_claims` (R6), `ct_order`
+  (DR3), `ct_mcast`, `ct_edit` and `ct_reset` pass. The others fail and are
+  listed with their reasons, among them a 1 to 1 Gb/s latency of 65 cycles
+  against the 64-cycle target (`ct_ring_free`, R1) and 10 Gb/s frames stored
+  where cut-through is expected while preemptable traffic is present
+  (`ct_latency`, `ct_slow`, DR6). R2 (`ct_runt`) fails on a statistics count.
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
   reason there. They stay in the suite.
 - `tb_bm_storm`: at 25 Gb/s in aligned storms the first frame read of a side
