@@ -123,7 +123,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 - Cut-through runs end to end. Of the top-level cut-through tests (`ct_*`, see
   `doc/verification.rst`), `ct_cond_preempt`, `ct_cond_faster`,
-  `ct_cond_pending`, `ct_cond_disabled`, `ct_two_claims` (R6), `ct_order`
+  `ct_cond_pending`, `ct_cond_gate`, `ct_cond_disabled`, `ct_two_claims` (R6), `ct_order`
   (DR3), `ct_mcast`, `ct_edit` and `ct_reset` pass. The others fail and are
   listed with their reasons, among them a 1 to 1 Gb/s latency of 65 cycles
   against the 64-cycle target (`ct_ring_free`, R1) and 10 Gb/s frames stored
