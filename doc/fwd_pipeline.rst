@@ -25,9 +25,9 @@ cycle t and express context 6 raises valid in cycle t+1, context 3 is served in
 cycle t+1 and context 6 in cycle t+2. A header therefore waits at least one
 cycle, and one context can't be served in two cycles in a row.
 
-VLAN and multicast reads from the table bus hold the arbiter (no new grants)
-until their read slot comes up, which costs a few header slots per command.
-Nothing on the FDB side ever holds it.
+Nothing holds the arbiter. Table commands never take a header slot, because
+every table that a lookup reads has a copy of its own for them (see "Table
+copies" below).
 
 Pipeline stages
 ---------------
@@ -44,7 +44,8 @@ t+1     Parse DA, SA, C-tag, PCP and VID, apply the port's VID and accept
 t+2     Compute both FDB set indices from the FID and the DA or SA
 t+3     Read the set of the DA in copy A and the set of the SA in copy B
 t+4     Compare the key with all four ways of each set
-t+5     Read the multicast group of a DA hit on a group entry
+t+5     Read the multicast group of a DA hit on a group entry, take back
+        hits on entries that an aging scan has just removed
 t+6     Destination mask, drop cause, reason and per-port edits
 t+7     Stream filter, gate drop and IPV from PSFP join the result
 t+8     ``res_valid_o`` and ``res_o``
@@ -57,14 +58,29 @@ PSFP (``doc/psfp.rst``) identifies every header that is neither directed nor
 trapped in parallel. We hand it the tuple at t+1 and get the filter, gate
 state and IPV back at t+7. A closed gate turns a frame that would be
 forwarded into a ``DROP_STREAM_GATE`` drop, and an open gate with an IPV
-replaces ``qclass``. PSFP can hold the arbiter like a table read does, when it
-needs the filter table's read port for a table command. The table bus
-commands for targets 5 to 7 are left to PSFP, so the pipeline neither takes
-nor answers them.
+replaces ``qclass``. The table bus commands for targets 5 to 7 are left to
+PSFP, so the pipeline neither takes nor answers them.
 
 At t+4 we also report the DA and SA hits (set and way) to the aging hit
 bits and decide the ``learn`` flag of the result, which then travels with
 ``sa`` and the VLAN's ``fid`` to t+8.
+
+Table copies
+------------
+
+A lookup reads the VLAN table at t+1 and the multicast groups at t+5 in every
+cycle that holds a header, so at full load those read ports have no free
+cycle. ``bj_fwd_index_table`` therefore keeps two copies of its table. Both
+take every write (initialization and table writes) in the same cycle
+through one shared write port. The lookup copy is read only by the pipeline
+and the command copy only by table reads, which start in the command's first
+cycle and answer in the next. The PSFP filter table is built the same way.
+The cost is a second VLAN table of 4,096 x 30 bits (32 tiles of
+``fakeregfile_128x64``), a second multicast table (4 tiles) and a second
+filter table (2 tiles).
+
+A write reaches both copies in one cycle, so a header whose lookup reads the
+entry after the write sees the new entry, as before.
 
 FDB layout and hash
 -------------------
@@ -185,6 +201,17 @@ as used until the end of the first scan that starts after the change. That
 covers the rest of a scan already running and keeps the 2P lower bound
 after aging is turned on with entries that were idle before.
 
+A lookup that reads a set in the cycle of the scan step's E0 read, or in the
+two cycles after it, still finds an entry that the step removes, because the
+write comes at E2. Its hit is recorded two cycles after the read, too late
+for the step, which decides at E1 on the hits recorded up to then. We let
+the age-out win. The engine reports the ways that each scan write removes
+(``removal_o``) and the pipeline keeps the reports of the last three cycles.
+At t+5 a DA or SA hit on a reported way is taken back, so the DA counts as
+unknown and the SA asks to be learned again. The window is exact. A lookup
+after the cycle of the write reads the new row, and one before E0 is counted
+by the step.
+
 Several entries of a set can age out in one step, but ``aged`` is one bit.
 The engine counts removals and sends one pulse per cycle while the count is
 not zero.
@@ -206,8 +233,8 @@ many cycles after the request handshake:
 Command                           Cycles
 ================================= ======
 VLAN or multicast write           2
-VLAN read                         5
-Multicast read                    9
+VLAN read                         3
+Multicast read                    3
 FDB write, delete or read         8
 FDB flush                         4,160 (576 reduced)
 Rejected request (err)            2
@@ -275,7 +302,9 @@ Verification
 
 The unit testbench (``dv/unit/fwd/tb_fwd_pipeline.sv``) drives random headers
 from all contexts at light and full load, and checks each result against a
-model of the forwarding rules. It checks the latency and order of results, the
+model of the forwarding rules. In one phase every context has a header
+waiting in every cycle while VLAN and multicast reads and writes run back to
+back, and a cycle in which no header is taken fails the test. It checks the latency and order of results, the
 grant of every cycle against a model of the arbiter, the learn fields of
 every result and every table response against a table model. The FDB tests
 include keys built to collide in one set. It runs with random initial state,
@@ -297,6 +326,11 @@ check that a header is taken in every cycle throughout. It covers:
 - aging at ``AGE_PERIOD`` 5 with keys kept by DA hits, by SA hits and by
   being static, idle keys learned and written, and four idle keys in one set
   (the removal window of each is checked by polling, and the ``aged`` count),
+- hits around a removal: 128 idle keys, each probed once near the removing
+  scan's step on its set. The test measures the lookup cycle against the
+  step's read, and requires a probe before it to be forwarded with a kept
+  entry and one at or after it to flood with the entry gone. Offsets from -2
+  to 3 must all occur,
 - turning aging off.
 
 ``make test`` runs it at full size. It also passes in the reduced build,

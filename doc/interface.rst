@@ -300,6 +300,14 @@ Egress edits
    and an unchanged frame keeps its own. A popped frame that would have fewer
    than 60 octets before its FCS is padded with zero octets to 60.
 
+Table commands
+   Header lookups take one header per cycle and are never paused by table
+   commands. The VLAN table, the multicast groups and the stream filters each
+   keep a second copy that only table commands read, and every write goes
+   into both copies in the same cycle. A table read therefore takes no lookup
+   slot, and a header whose lookup reads an entry after a write sees the new
+   entry.
+
 Learning and aging
 ------------------
 
@@ -473,9 +481,13 @@ order it takes them, so every change sees the result of the one before.
      - A learn taken after the flush passed the key's set stays. To be sure
        a port's addresses are gone, clear its ``LEARN`` before the flush
    * - A scan removing an entry that a lookup hits
-     - A hit recorded before the scan writes the set keeps the entry. A header
-       whose lookup reads the set up to the cycle of the removal is forwarded
-       with the entry
+     - The age-out wins. A scan step reads its set (cycle c) and writes it two
+       cycles later. A header whose lookup reads the set before cycle c counts
+       as a use and keeps the entry. A header whose lookup reads the set in
+       cycle c or later finds no entry: its DA is unknown (the frame floods),
+       and its SA misses, so the frame requests learning as for a new address.
+       A header is therefore forwarded with an entry exactly when its hit
+       counts for aging
    * - Two frames with one new SA
      - Two requests, one insert. The second request finds the key and
        changes nothing, or moves it if the ports differ

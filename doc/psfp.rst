@@ -61,10 +61,8 @@ masks, mode and valid bit in one cycle and the handle one cycle later. A lookup
 compared before the write reads the old handle, and one compared after it
 reads the new one.
 
-The filter table is read through its only read port, so a table read of a
-filter waits for a cycle with no lookup. It raises ``look_hold_o``, which
-stops the forwarding arbiter until the filter slot is empty, as the VLAN
-table's reads do.
+The filter table is a ``bj_fwd_index_table``, so a table read of a filter
+goes to the command copy and never waits for a lookup slot.
 
 Policing path
 -------------

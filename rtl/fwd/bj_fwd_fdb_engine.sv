@@ -43,6 +43,8 @@ module bj_fwd_fdb_engine
     output logic                          write_o,
     output logic          [FDB_SET_W-1:0] write_set_o,
     output bj_fdb_row_t                   write_row_o,
+    // Ways removed by the scan write of this cycle
+    output bj_fdb_removal_t               removal_o,
     // Events
     output bj_fdb_evt_t                   evt_o
 );
@@ -383,6 +385,7 @@ module bj_fwd_fdb_engine
   logic [95:0] e2_rdata_q;
   bj_fdb_evt_t e2_evt_q;
   logic [RemovedW-1:0] e2_removed_q;
+  logic [FDB_WAYS-1:0] e2_removed_ways_q;
   logic [FDB_ENTRIES_W-1:0] flush_count_q;
   logic [FDB_ENTRIES_W-1:0] aged_pending_q;
   logic [RemovedW-1:0] removed_count;
@@ -414,11 +417,18 @@ module bj_fwd_fdb_engine
     e2_err_q <= e1_err;
     e2_rdata_q <= e1_rdata;
     e2_removed_q <= removed_count;
+    e2_removed_ways_q <= removed;
   end
 
   assign write_o = e2_write_q;
   assign write_set_o = e2_set_q;
   assign write_row_o = e2_row_q;
+
+  always_comb begin
+    removal_o.valid = e2_write_q && e2_op_q == FDB_OP_SCAN && e2_removed_ways_q != '0;
+    removal_o.set = e2_set_q;
+    removal_o.ways = e2_removed_ways_q;
+  end
 
   // Command completion; a flush ends with its last step
   logic e2_single;

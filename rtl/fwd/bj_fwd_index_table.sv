@@ -1,7 +1,8 @@
 // Table read by index in a fixed pipeline slot (VLAN table, multicast
-// groups). Table writes go straight to the write port. A table read takes
-// the read port only in a cycle when the pipeline slot is empty, and asks
-// the arbiter to hold off new headers until it gets one.
+// groups, stream filters). The table is kept in two copies that take every
+// write in the same cycle. The lookup copy serves only the pipeline and the
+// command copy only table reads, so a table command never takes a lookup slot
+// and a read answers one cycle after it starts.
 
 `include "bj_assert.svh"
 
@@ -25,75 +26,62 @@ module bj_fwd_index_table #(
     input  logic [AddrW-1:0] cmd_addr_i,
     input  logic [WIDTH-1:0] cmd_wdata_i,
     output logic             cmd_done_o,
-    output logic [WIDTH-1:0] cmd_rdata_o,
-    output logic             hold_o
+    output logic [WIDTH-1:0] cmd_rdata_o
 );
 
-  typedef enum logic [1:0] {
-    CMD_IDLE,
-    CMD_WAIT_SLOT,
-    CMD_READ_DATA
-  } cmd_state_e;
-
-  cmd_state_e state_d;
-  cmd_state_e state_q;
+  logic read_started_q;
   logic cmd_read;
   logic we;
   logic [AddrW-1:0] waddr;
   logic [WIDTH-1:0] wdata;
-  logic re;
-  logic [AddrW-1:0] raddr;
-  logic [WIDTH-1:0] rdata;
 
-  assign cmd_read = cmd_valid_i && !cmd_write_i && state_q != CMD_READ_DATA && !lookup_i;
-
-  always_comb begin
-    state_d = state_q;
-    case (state_q)
-      CMD_IDLE: begin
-        if (cmd_valid_i && !cmd_write_i) state_d = cmd_read ? CMD_READ_DATA : CMD_WAIT_SLOT;
-      end
-      CMD_WAIT_SLOT: begin
-        if (cmd_read) state_d = CMD_READ_DATA;
-      end
-      default: state_d = CMD_IDLE;
-    endcase
-  end
+  // A read starts in the command's first cycle and answers in its second
+  assign cmd_read = cmd_valid_i && !cmd_write_i && !read_started_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) state_q <= CMD_IDLE;
-    else state_q <= state_d;
+    if (!rst_ni) read_started_q <= 1'b0;
+    else read_started_q <= cmd_read;
   end
 
-  // Ports
+  // Shared write port of both copies
   assign we = init_i || (cmd_valid_i && cmd_write_i);
   assign waddr = init_i ? init_addr_i : cmd_addr_i;
   assign wdata = init_i ? '0 : cmd_wdata_i;
-  assign re = lookup_i || cmd_read;
-  assign raddr = lookup_i ? lookup_addr_i : cmd_addr_i;
 
   bj_ram_tp #(
       .DEPTH(DEPTH),
       .WIDTH(WIDTH)
-  ) u_ram (
+  ) u_lookup_ram (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .we_i   (we),
       .waddr_i(waddr),
       .wdata_i(wdata),
-      .re_i   (re),
-      .raddr_i(raddr),
-      .rdata_o(rdata)
+      .re_i   (lookup_i),
+      .raddr_i(lookup_addr_i),
+      .rdata_o(lookup_data_o)
   );
 
-  assign lookup_data_o = rdata;
-  assign cmd_rdata_o = rdata;
-  assign cmd_done_o = cmd_valid_i && (cmd_write_i || state_q == CMD_READ_DATA);
-  assign hold_o = cmd_valid_i && !cmd_write_i && state_q != CMD_READ_DATA;
+  bj_ram_tp #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+  ) u_cmd_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (we),
+      .waddr_i(waddr),
+      .wdata_i(wdata),
+      .re_i   (cmd_read),
+      .raddr_i(cmd_addr_i),
+      .rdata_o(cmd_rdata_o)
+  );
+
+  assign cmd_done_o = cmd_valid_i && (cmd_write_i || read_started_q);
 
   `BJ_ASSERT(TableNoCmdInInit, init_i |-> !cmd_valid_i && !lookup_i)
   `BJ_ASSERT(TableCmdHeld, cmd_valid_i && !cmd_done_o |=> cmd_valid_i && $stable(cmd_addr_i))
-  `BJ_ASSERT(TableReadDataNext, cmd_read |=> state_q == CMD_READ_DATA && cmd_done_o)
+  `BJ_ASSERT(TableReadDataNext, cmd_read |=> cmd_done_o)
+  `BJ_ASSERT(TableReadEndsCommand, read_started_q |-> cmd_valid_i)
   `BJ_ASSERT_KNOWN(TableLookupKnown, lookup_i)
 
 endmodule

@@ -2,7 +2,7 @@
 // result leaves exactly FWD_LAT cycles later. The tables are read one after
 // the other in fixed stages (VLAN, then both FDB copies, then the multicast
 // groups), so every stage holds a different header and nothing ever stalls.
-// Table commands borrow a read port only in a cycle whose stage is empty.
+// Table commands read their own copies and never take a lookup slot.
 
 `include "bj_assert.svh"
 
@@ -35,8 +35,7 @@ module bj_fwd_pipeline
     output logic                          psfp_look_valid_o,
     output bj_sid_key_t                   psfp_look_key_o,
     output logic                          psfp_look_dei_o,
-    input  bj_psfp_look_t                 psfp_look_i,
-    input  logic                          psfp_hold_i
+    input  bj_psfp_look_t                 psfp_look_i
 );
 
   localparam int HdrW = $bits(bj_hdr_t);
@@ -59,7 +58,6 @@ module bj_fwd_pipeline
   assign init_done_o = init_done_q;
 
   // Arbitration
-  logic hold;
   logic take;
   bj_stream_t grant_stream;
   logic [HdrW-1:0] hdr_pick;
@@ -67,7 +65,7 @@ module bj_fwd_pipeline
   bj_fwd_arbiter u_arbiter (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .enable_i(init_done_q && !hold),
+      .enable_i(init_done_q),
       .valid_i (hdr_valid_i),
       .ready_o (hdr_ready_o),
       .stream_o(grant_stream)
@@ -220,15 +218,56 @@ module bj_fwd_pipeline
   logic s5_da_group_q;
   logic [FDB_DEST_W-1:0] s5_da_dest_q;
   logic s5_learn_q;
+  logic s5_may_learn_q;
   logic [MAC_W-1:0] s5_sa_q;
   logic [FID_W-1:0] s5_fid_q;
+  bj_fdb_hit_t s5_da_entry_q;
+  bj_fdb_hit_t s5_sa_entry_q;
 
   always_ff @(posedge clk_i) begin
     s5_learn_q <= s4_may_learn && (!s4_sa_hit || (!s4_sa_static && !s4_sa_group &&
                                                   s4_sa_dest != FDB_DEST_W'(s4_meta_q.port)));
+    s5_may_learn_q <= s4_may_learn;
     s5_sa_q <= s4_sa_q;
     s5_fid_q <= s4_vlan_q.fid;
+    s5_da_entry_q <= '{valid: s4_da_hit, set: s4_da_set_q, way: s4_da_way};
+    s5_sa_entry_q <= '{valid: s4_sa_hit, set: s4_sa_set_q, way: s4_sa_way};
   end
+
+  // Age-out wins over a hit that the scan could not count. A lookup that reads
+  // a set in the cycle of the scan's write or in the two cycles before it
+  // still finds the removed entry, and its hit is recorded too late to save
+  // it. Such a hit is taken back here, two cycles after the read, against
+  // the removals of this cycle and the two before: the DA counts as a miss and
+  // the SA asks to be learned again.
+  localparam int RemovalAge = 3;
+
+  bj_fdb_removal_t removal;
+  bj_fdb_removal_t [RemovalAge-2:0] removal_q;
+  bj_fdb_removal_t [RemovalAge-1:0] removal_list;
+  logic s5_da_removed;
+  logic s5_sa_removed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) removal_q <= '0;
+    else removal_q <= removal_list[RemovalAge-2:0];
+  end
+
+  assign removal_list = {removal_q, removal};
+
+  function automatic logic removed_by(input bj_fdb_hit_t entry,
+                                      input bj_fdb_removal_t [RemovalAge-1:0] list);
+    logic gone;
+    gone = 1'b0;
+    for (int k = 0; k < RemovalAge; k++) begin
+      if (entry.valid && list[k].valid && list[k].set == entry.set && list[k].ways[entry.way])
+        gone = 1'b1;
+    end
+    return gone;
+  endfunction
+
+  assign s5_da_removed = removed_by(s5_da_entry_q, removal_list);
+  assign s5_sa_removed = removed_by(s5_sa_entry_q, removal_list);
 
   always_ff @(posedge clk_i) begin
     s5_meta_q <= s4_meta_q;
@@ -256,7 +295,7 @@ module bj_fwd_pipeline
   logic [FID_W-1:0] s6_fid_q;
 
   always_ff @(posedge clk_i) begin
-    s6_learn_q <= s5_learn_q;
+    s6_learn_q <= s5_learn_q || (s5_may_learn_q && s5_sa_removed);
     s6_sa_q <= s5_sa_q;
     s6_fid_q <= s5_fid_q;
   end
@@ -272,7 +311,7 @@ module bj_fwd_pipeline
     s6_meta_q <= s5_meta_q;
     s6_member_q <= s5_member_q;
     s6_untag_q <= s5_untag_q;
-    s6_da_hit_q <= s5_da_hit_q;
+    s6_da_hit_q <= s5_da_hit_q && !s5_da_removed;
     s6_da_group_q <= s5_da_group_q;
     s6_da_port_q <= s5_da_dest_q[PORT_W-1:0];
   end
@@ -369,8 +408,6 @@ module bj_fwd_pipeline
   logic vlan_done;
   logic mcast_done;
   logic fdb_done;
-  logic vlan_hold;
-  logic mcast_hold;
   logic fdb_err;
   logic own_target;
   bj_tbl_rsp_t tbl_rsp_q;
@@ -395,7 +432,6 @@ module bj_fwd_pipeline
   assign fdb_cmd = tbl_busy_q && tbl_q.target == TBL_FDB;
   assign bad_cmd = tbl_busy_q && !vlan_cmd && !mcast_cmd && !fdb_cmd;
   assign tbl_done = vlan_done || mcast_done || fdb_done || bad_cmd;
-  assign hold = vlan_hold || mcast_hold || psfp_hold_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -440,8 +476,7 @@ module bj_fwd_pipeline
       .cmd_addr_i   (tbl_q.index[VLAN_IDX_W-1:0]),
       .cmd_wdata_i  (tbl_q.wdata[VlanW-1:0]),
       .cmd_done_o   (vlan_done),
-      .cmd_rdata_o  (vlan_rdata),
-      .hold_o       (vlan_hold)
+      .cmd_rdata_o  (vlan_rdata)
   );
 
   // FDB, its update engine and aging
@@ -519,6 +554,7 @@ module bj_fwd_pipeline
       .write_o      (engine_write),
       .write_set_o  (engine_write_set),
       .write_row_o  (engine_write_row),
+      .removal_o    (removal),
       .evt_o        (fdb_evt_o)
   );
 
@@ -567,8 +603,7 @@ module bj_fwd_pipeline
       .cmd_addr_i   (tbl_q.index[MCAST_IDX_W-1:0]),
       .cmd_wdata_i  (tbl_q.wdata[NUM_PORTS-1:0]),
       .cmd_done_o   (mcast_done),
-      .cmd_rdata_o  (mcast_rdata),
-      .hold_o       (mcast_hold)
+      .cmd_rdata_o  (mcast_rdata)
   );
 
   // Latency reference, kept apart from the stage valids

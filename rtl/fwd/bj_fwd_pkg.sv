@@ -98,6 +98,13 @@ package bj_fwd_pkg;
     logic [FDB_WAY_W-1:0] way;
   } bj_fdb_hit_t;
 
+  // Ways of one set that an aging scan removes, in the cycle of the write
+  typedef struct packed {
+    logic                 valid;
+    logic [FDB_SET_W-1:0] set;
+    logic [FDB_WAYS-1:0]  ways;
+  } bj_fdb_removal_t;
+
   typedef enum logic [1:0] {
     TAGGING_NONE     = 2'd0,
     TAGGING_PRIORITY = 2'd1,

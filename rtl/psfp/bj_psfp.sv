@@ -18,7 +18,6 @@ module bj_psfp
     input  bj_sid_key_t                     look_key_i,
     input  logic                            look_dei_i,
     output bj_psfp_look_t                   look_o,
-    output logic                            look_hold_o,
     // Stream gate state from the gate engine
     input  bj_sgate_t      [NUM_SGATES-1:0] sgate_i,
     // Policing at commit, answer POLICE_LAT cycles after the request
@@ -139,8 +138,7 @@ module bj_psfp
       .cmd_addr_i   (cmd_q.index[FILTER_W-1:0]),
       .cmd_wdata_i  (filter_wdata),
       .cmd_done_o   (filter_done),
-      .cmd_rdata_o  (filter_rdata),
-      .hold_o       (look_hold_o)
+      .cmd_rdata_o  (filter_rdata)
   );
 
   // Filter and gate of the header

@@ -163,7 +163,6 @@ module bj_tsn_switch
   bj_sid_key_t psfp_look_key;
   logic psfp_look_dei;
   bj_psfp_look_t psfp_look;
-  logic psfp_hold;
   logic pol_valid;
   bj_police_req_t pol_req;
   logic pol_hold;
@@ -379,7 +378,6 @@ module bj_tsn_switch
       .psfp_look_key_o  (psfp_look_key),
       .psfp_look_dei_o  (psfp_look_dei),
       .psfp_look_i      (psfp_look),
-      .psfp_hold_i      (psfp_hold),
       .learn_valid_i    (learn_valid),
       .learn_i          (learn_req),
       .fdb_evt_o        (fdb_evt)
@@ -393,7 +391,6 @@ module bj_tsn_switch
       .look_key_i     (psfp_look_key),
       .look_dei_i     (psfp_look_dei),
       .look_o         (psfp_look),
-      .look_hold_o    (psfp_hold),
       .sgate_i        (sgate),
       .pol_valid_i    (pol_valid),
       .pol_req_i      (pol_req),

@@ -85,6 +85,14 @@ module tb_fwd_learn;
     if (rst_n && dut.u_age.scan_start_o) tick_cycles.push_back(cycle);
   end
 
+  // Cycle of the latest scan step of each set, taken at its read (E0)
+  int unsigned scan_read_cycle[int];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_engine.pick_walk && !dut.u_engine.walk_is_flush)
+      scan_read_cycle[int'(dut.u_engine.e0_op.set)] = cycle;
+  end
+
   // Keys and sets
   function automatic int fdb_hash(logic [11:0] fid, logic [47:0] mac);
     logic [10:0] h;
@@ -183,7 +191,7 @@ module tb_fwd_learn;
         busy_cycles++;
         if (taken == '0) begin
           stalls++;
-          $display("cycle %0d: no header taken, valid %b hold %b", cycle, hdr_valid, dut.hold);
+          $display("cycle %0d: no header taken, valid %b", cycle, hdr_valid);
         end
       end
       waiting_before = $countones(hdr_valid & ~hdr_ready);
@@ -707,6 +715,89 @@ module tb_fwd_learn;
     cfg.age_period = 32'd0;
     repeat (3 * period) @(negedge clk);
     flush(0, 0, 0, 0, 1, 3);
+
+    // A hit in the cycles around its entry's removal. The age-out wins: a
+    // header whose lookup reads the set in the cycle of the scan's read (E0)
+    // or later is forwarded as unknown and its entry goes, and one that reads
+    // it earlier is forwarded with the entry and keeps it. Each idle key gets
+    // one probe, sent a little before or after the removing scan reaches its
+    // set, and its lookup cycle is measured against that scan step.
+    begin
+      localparam int Spacing = 16;
+      localparam int Keys = FDB_SETS / Spacing;
+      localparam int LookupStage = 3;
+      logic [47:0] near_key[Keys];
+      int near_set[Keys];
+      int near_id[Keys];
+      int offset_seen[int];
+      int first_tick;
+      int next_key;
+
+      flush(0, 0, 0, 0, 1, -1);
+      cfg.age_period = 32'd5;
+      first_tick = tick_cycles.size();
+      while (tick_cycles.size() == first_tick) @(negedge clk);
+      repeat (2) @(negedge clk);
+      while (dut.u_engine.scan_active_q) @(negedge clk);
+      for (int i = 0; i < Keys; i++) begin
+        near_set[i] = Spacing * i + Spacing / 2;
+        near_key[i] = mac_in_set(12'd1, near_set[i]);
+        fdb_write(1, near_key[i], 0, 0, 0);
+      end
+
+      // Written in period 0: scan 1 clears fresh, scan 2 marks idle, scan 3 removes
+      first_tick = tick_cycles.size();
+      while (tick_cycles.size() < first_tick + 3) @(negedge clk);
+
+      // Background headers would lock every probe to one phase of the express
+      // round robin, and with it one offset in three
+      background = 0;
+      next_key = 0;
+      while (next_key < Keys) begin
+        int lead;
+        lead = next_key % Spacing - 2;
+        if (int'(dut.u_engine.scan_set_q) >= near_set[next_key] - lead ||
+            !dut.u_engine.scan_active_q) begin
+          send_probe(4, near_key[next_key], quiet_sa(), 1, near_id[next_key]);
+          next_key++;
+        end else begin
+          @(negedge clk);
+        end
+      end
+      while (dut.u_engine.scan_active_q) @(negedge clk);
+      for (int i = 0; i < Keys; i++) wait_probe(near_id[i], r);
+      background = 1;
+      repeat (10) @(negedge clk);
+
+      for (int i = 0; i < Keys; i++) begin
+        bit found;
+        bit is_static;
+        bit forwarded;
+        int dest;
+        int offset;
+        r = probe_res[near_id[i]];
+        offset = int'(probe_taken[near_id[i]]) + LookupStage - int'(scan_read_cycle[near_set[i]]);
+        forwarded = r.reason == REASON_FORWARD && r.dest == 9'b1;
+        fdb_read(1, near_key[i], found, is_static, dest);
+        if (offset < 0 && !(forwarded && found))
+          $fatal(1, "key %0d read %0d cycles before its scan step: forwarded %0d, kept %0d", i,
+                 -offset, forwarded, found);
+        if (offset >= 0 && !(r.reason == REASON_FLOOD && !found))
+          $fatal(1, "key %0d read %0d cycles after its scan step: reason %0d, kept %0d", i,
+                 offset, r.reason, found);
+        if (offset_seen.exists(offset)) offset_seen[offset]++;
+        else offset_seen[offset] = 1;
+        checks++;
+      end
+      for (int off = -2; off <= 3; off++)
+        if (!offset_seen.exists(off))
+          $fatal(1, "no probe read its set %0d cycles from the scan step", off);
+      $display("hits around a removal: %0d probes, %0d distinct offsets from the scan read", Keys,
+               offset_seen.num());
+      cfg.age_period = 32'd0;
+      repeat (2 * ScanBound) @(negedge clk);
+      flush(0, 0, 0, 0, 1, -1);
+    end
 
     background = 0;
     repeat (50) @(negedge clk);

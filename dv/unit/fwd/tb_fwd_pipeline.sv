@@ -69,8 +69,7 @@ module tb_fwd_pipeline;
       .psfp_look_valid_o(),
       .psfp_look_key_o(),
       .psfp_look_dei_o(),
-      .psfp_look_i    ('0),
-      .psfp_hold_i    (1'b0)
+      .psfp_look_i    ('0)
   );
 
   // Nothing learns here, so nothing may change the FDB on its own
@@ -301,13 +300,16 @@ module tb_fwd_pipeline;
   function automatic int tbl_latency_bound(bj_tbl_req_t q);
     if (q.target == TBL_FDB && q.op != bj_tbl_op_e'(2'd3)) return 8;
     if (q.op != TBL_OP_READ) return 2;
-    if (q.target == TBL_VLAN && q.index < VLAN_ENTRIES) return 5;
-    if (q.target == TBL_MCAST && q.index < MCAST_GROUPS) return 9;
+    if (q.target == TBL_VLAN && q.index < VLAN_ENTRIES) return 3;
+    if (q.target == TBL_MCAST && q.index < MCAST_GROUPS) return 3;
     return 2;
   endfunction
 
   // Table bus driver; checks every response against the model
   int tbl_latency_max = 0;
+  bit every_slot = 0;
+  int full_slots = 0;
+  int full_slot_cmds = 0;
 
   task automatic tbl_op(input bj_tbl_e target, input bj_tbl_op_e op, input int index,
                         input logic [95:0] wdata, output logic err, output logic [95:0] rdata);
@@ -467,6 +469,10 @@ module tb_fwd_pipeline;
 
       taken = hdr_valid & hdr_ready;
       if (!$onehot0(taken)) $fatal(1, "two headers in one cycle");
+      if (every_slot && hdr_valid == '1) begin
+        if (taken == '0) $fatal(1, "cycle %0d: no header taken under full load", cycle);
+        full_slots++;
+      end
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (taken[s]) begin
           pending_q.push_back('{hdr: hdr[s], cycle: cycle});
@@ -481,7 +487,7 @@ module tb_fwd_pipeline;
         preempt_req[p] = waiting[2*p+1];
       end
       exp_ready = '0;
-      if (init_done && !dut.hold) begin
+      if (init_done) begin
         if (express_req != 0) begin
           winner = rr_pick(express_req, last_express);
           last_express = winner;
@@ -735,6 +741,39 @@ module tb_fwd_pipeline;
       while (hdr_valid != 0 || pending_q.size() != 0) @(negedge clk);
     end
 
+    // Every header slot taken while VLAN and multicast commands run back to back. The
+    // model takes back only the last change, so a write leaves the headers in flight
+    // time to pass.
+    random_cfg();
+    for (int s = 0; s < NUM_STREAMS; s++) rate[s] = 100;
+    traffic_on = 1;
+    repeat (4) @(negedge clk);
+    every_slot = 1;
+    for (int i = 0; i < 400; i++) begin
+      int vid;
+      int group;
+      vid = vids[$urandom_range(VidPool-1)];
+      group = $urandom_range(15);
+      case ($urandom_range(3))
+        0: tbl_op(TBL_VLAN, TBL_OP_READ, vid, '0, t_err, t_rdata);
+        1: tbl_op(TBL_MCAST, TBL_OP_READ, group, '0, t_err, t_rdata);
+        2: begin
+          vlan_write(vid, 9'($urandom), 9'($urandom), 12'($urandom_range(3)));
+          repeat (FWD_LAT + 2) @(negedge clk);
+        end
+        default: begin
+          tbl_op(TBL_MCAST, TBL_OP_WRITE, group, 96'($urandom), t_err, t_rdata);
+          repeat (FWD_LAT + 2) @(negedge clk);
+        end
+      endcase
+      full_slot_cmds++;
+    end
+    every_slot = 0;
+    traffic_on = 0;
+    while (hdr_valid != 0 || pending_q.size() != 0) @(negedge clk);
+    if (full_slots < 1000) $fatal(1, "only %0d full-load cycles checked", full_slots);
+    checks++;
+
     // Reset under full load, then the tables must be clear again
     for (int s = 0; s < NUM_STREAMS; s++) rate[s] = 100;
     traffic_on = 1;
@@ -776,6 +815,8 @@ module tb_fwd_pipeline;
              count_reason[0], count_reason[1], count_reason[2], count_drop[5], count_drop[6]);
     $display("learn flags %0d, express over preemptable %0d, table races %0d, table latency max %0d",
              learn_flags, express_over_preempt, table_races, tbl_latency_max);
+    $display("full-load cycles with a header taken %0d, table commands meanwhile %0d", full_slots,
+             full_slot_cmds);
     $display("PASS tb_fwd_pipeline: %0d checks", checks);
     $finish;
   end

@@ -23,7 +23,6 @@ module tb_psfp;
   bj_sid_key_t look_key;
   logic look_dei;
   bj_psfp_look_t look;
-  logic look_hold;
   bj_sgate_t [NUM_SGATES-1:0] sgate;
   logic pol_valid;
   bj_police_req_t pol_req;
@@ -47,7 +46,6 @@ module tb_psfp;
       .look_key_i     (look_key),
       .look_dei_i     (look_dei),
       .look_o         (look),
-      .look_hold_o    (look_hold),
       .sgate_i        (sgate),
       .pol_valid_i    (pol_valid),
       .pol_req_i      (pol_req),

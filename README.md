@@ -129,10 +129,6 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - The receive header FIFO wait has a hard bound for express contexts only.
 - Stream gate lists are kept in flops (about 151,000) rather than in RAM
   banks, and `bj_gate_list.sv` is at the size where it should be split.
-- VLAN and multicast table reads by software pause header lookups for a few
-  cycles. FDB commands, learning and aging never do.
-- A lookup hit recorded in the cycle in which aging removes the entry does not
-  save the entry (the header is still forwarded with it).
 - Stream filtering does not rewrite DEI of yellow frames, has no wildcard
   filters and does not block a stream after an oversize frame. A flood on one
   meter commits at least 14 frames in 16 cycles, because commit leaves a gap
