@@ -1782,6 +1782,14 @@ The counters of the statistics block sit at 0x8000 to 0xFFFF, each at an
 Addresses of the block that hold no counter read 0 with SLVERR, and every
 write to the block gets SLVERR.
 
+A counter read is answered (``rvalid``) at most 8 cycles after its address
+handshake, and a read of a stream filter or stream gate counter at most 23
+cycles after it. Those two groups count one filtering outcome per cycle and
+need a cycle without one for the read. When none comes for 8 cycles, the read
+holds commit for one cycle (commit takes no frame in it), which frees a cycle
+9 cycles later. Commit therefore loses at most one cycle per filter or gate
+counter read.
+
 Reading a 64-bit value takes two reads, low word first. The read of a low word
 copies the counter's high word into a snapshot register, and a following read
 of the high word of the same counter returns the snapshot, so the two halves

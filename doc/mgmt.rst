@@ -220,7 +220,15 @@ to overflow, so no event is lost under any traffic, not only at line rate.
 The filter and gate groups get at most one filtering outcome per cycle, which
 goes straight into the pipeline. A read of these groups waits for a cycle
 without an outcome. At line rate with 64-octet frames at most 0.77 frames per
-cycle pass the whole switch, so such a cycle comes soon.
+cycle pass the whole switch, so such a cycle usually comes soon, but commit
+can send an outcome in every cycle for as long as it has frames queued. A
+read that has waited ``PSFP_GAP_WAIT`` (8) cycles therefore raises
+``psfp_gap_o`` for one cycle. PSFP turns it into ``pol_hold_o``, so commit
+takes no frame in that cycle, and the missing outcome reaches the counters
+``PSFP_GAP_DELAY`` (``POLICE_LAT`` + 1, 9) cycles later, where the read takes
+the free slot. The wait is asserted never to pass 17 cycles. Commit loses at
+most one cycle per filter or gate counter read, and only when the outcomes
+leave no free cycle by themselves.
 
 Reads and snapshot
 ~~~~~~~~~~~~~~~~~~
@@ -337,7 +345,12 @@ and reads low and high words while the counter crosses it, clears single
 groups and all groups, checks that an event in the handshake cycle of
 ``STATS_CLEAR`` counts and one in the cycle before does not, clears in the
 middle of traffic, and measures the read latency (6 cycles in the test, 8
-allowed). It also checks each interrupt source, enable and clear, fills every
+allowed). The testbench plays commit for ``psfp_gap_o``, leaving the outcome
+``POLICE_LAT`` cycles after each request empty, and reads filter and gate
+counters 120 times while an outcome comes in every cycle that commit is not
+held. Every read
+must answer within 23 cycles (it measures 23) and every count must still
+match. It also checks each interrupt source, enable and clear, fills every
 timestamp FIFO past overflow and reads it empty, and runs the register bus
 against a responder with random latency of 1 to 16 cycles, with concurrent
 accesses and with a silent unit. ``tb_time_gate`` compares the counter with a

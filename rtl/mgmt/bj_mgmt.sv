@@ -57,6 +57,7 @@ module bj_mgmt
     input  bj_commit_stat_t                                                        commit_stat_i,
     input  logic            [      NUM_PORTS-1:0][NUM_CLASSES-1:0]                 tail_drop_i,
     input  bj_psfp_stat_t                                                          psfp_stat_i,
+    output logic                                                                   psfp_gap_o,
     input  bj_fdb_evt_t                                                            fdb_evt_i,
     input  bj_gate_evt_t                                                           gate_evt_i,
     input  bj_ts_evt_t      [  NUM_NET_PORTS-1:0]                                  ts_evt_i,
@@ -255,7 +256,8 @@ module bj_mgmt
       .rx_drop_o     (rx_drop_evt),
       .tx_err_o      (tx_err_evt),
       .learn_drop_o  (learn_drop_evt),
-      .fdb_set_full_o(fdb_set_full_evt)
+      .fdb_set_full_o(fdb_set_full_evt),
+      .psfp_gap_o    (psfp_gap_o)
   );
 
   bj_mgmt_ts u_ts (

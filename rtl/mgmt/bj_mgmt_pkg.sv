@@ -11,6 +11,12 @@ package bj_mgmt_pkg;
   localparam int STAT_ROW_W = 8;
   localparam int STAT_FIELD_W = 5;
 
+  // A filter or gate read waits this long for a cycle without a filtering
+  // outcome before it holds commit. The free cycle reaches the counters one
+  // policing latency and one register later.
+  localparam int PSFP_GAP_WAIT = 8;
+  localparam int PSFP_GAP_DELAY = POLICE_LAT + 1;
+
   // Counter groups, also the STATS_CLEAR bit positions
   typedef enum logic [2:0] {
     STAT_RX     = 3'd0,

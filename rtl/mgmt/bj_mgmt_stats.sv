@@ -7,7 +7,9 @@
 // receive, transmit, class and switch groups merge their events in per-row
 // accumulators, and the filter and gate groups take one filtering outcome per
 // cycle straight into their pipelines. A counter read is queued to its group
-// as a zero-increment operation and answered about five cycles later.
+// as a zero-increment operation and answered about five cycles later. A read
+// of the filter or gate group needs a cycle without an outcome, and when none
+// comes for a while it asks commit for one.
 module bj_mgmt_stats
   import bj_pkg::*;
   import bj_mgmt_pkg::*;
@@ -39,7 +41,9 @@ module bj_mgmt_stats
     output logic                                               rx_drop_o,
     output logic                                               tx_err_o,
     output logic                                               learn_drop_o,
-    output logic                                               fdb_set_full_o
+    output logic                                               fdb_set_full_o,
+    // One cycle in which commit takes no frame, for a filter or gate read
+    output logic                                               psfp_gap_o
 );
 
   typedef logic [AXIL_ADDR_W-1:2] word_t;
@@ -340,6 +344,31 @@ module bj_mgmt_stats
   assign issue[STAT_FILTER] = want[STAT_FILTER] && !psfp_q.valid;
   assign issue[STAT_SGATE] = want[STAT_SGATE] && !psfp_q.valid;
 
+  // Outcomes can come in every cycle while commit has frames queued. After
+  // PSFP_GAP_WAIT cycles of waiting we hold commit for one cycle, which gives
+  // a cycle without an outcome PSFP_GAP_DELAY cycles later. A read that finds
+  // a free cycle by itself costs commit nothing.
+  localparam int GapWaitW = $clog2(PSFP_GAP_WAIT + PSFP_GAP_DELAY + 2);
+
+  logic psfp_read_waits;
+  logic [GapWaitW-1:0] gap_wait_q;
+  logic gap_q;
+
+  assign psfp_read_waits = (want[STAT_FILTER] && !issue[STAT_FILTER]) ||
+      (want[STAT_SGATE] && !issue[STAT_SGATE]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_wait_q <= '0;
+      gap_q <= 1'b0;
+    end else begin
+      gap_wait_q <= psfp_read_waits ? gap_wait_q + 1'b1 : '0;
+      gap_q <= psfp_read_waits && gap_wait_q == GapWaitW'(PSFP_GAP_WAIT - 1);
+    end
+  end
+
+  assign psfp_gap_o = gap_q;
+
   bj_mgmt_stat_merge #(
       .ROWS  (NUM_PORTS),
       .FIELDS(NUM_RX_COUNTERS),
@@ -569,6 +598,7 @@ module bj_mgmt_stats
   `BJ_ASSERT(one_group_answers, $onehot0(grp_rd_valid))
   `BJ_ASSERT(answer_only_when_busy, rd_done |-> busy_q && !req_valid_q)
   `BJ_ASSERT(issue_only_one, $onehot0(issue))
+  `BJ_ASSERT(psfp_read_bounded, gap_wait_q <= GapWaitW'(PSFP_GAP_WAIT + PSFP_GAP_DELAY))
   `BJ_ASSERT(psfp_filter_in_range, psfp_stat_i.valid |-> int'(psfp_stat_i.filter) < NUM_FILTERS)
   `BJ_ASSERT_KNOWN(psfp_valid_known, psfp_stat_i.valid)
   `BJ_ASSERT_KNOWN(commit_valid_known, commit_stat_i.valid)

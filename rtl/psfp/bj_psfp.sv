@@ -24,6 +24,7 @@ module bj_psfp
     input  logic                            pol_valid_i,
     input  bj_police_req_t                  pol_req_i,
     output logic                            pol_hold_o,
+    input  logic                            stat_gap_i,
     output logic                            pol_valid_o,
     output bj_drop_e                        pol_drop_o,
     output bj_psfp_stat_t                   stat_o,
@@ -323,9 +324,9 @@ module bj_psfp
       .busy_o     (meter_busy)
   );
 
-  // Commit takes no frame while a meter command waits or runs, or when the
-  // meter asks for a gap
-  assign pol_hold_o = busy_q && cmd_q.target == TBL_METER || meter_stall;
+  // Commit takes no frame while a meter command waits or runs, when the meter
+  // asks for a gap, or when a counter read needs a cycle without an outcome
+  assign pol_hold_o = busy_q && cmd_q.target == TBL_METER || meter_stall || stat_gap_i;
 
   // Verdict
   bj_police_wait_t last;

@@ -169,6 +169,7 @@ module bj_tsn_switch
   logic pol_rsp_valid;
   bj_drop_e pol_drop;
   bj_psfp_stat_t psfp_stat;
+  logic psfp_gap;
   bj_sgate_t [NUM_SGATES-1:0] sgate;
   bj_reg_req_t psfp_reg_req;
   bj_reg_rsp_t psfp_reg_rsp;
@@ -237,6 +238,7 @@ module bj_tsn_switch
       .commit_stat_i   (commit_stat),
       .tail_drop_i     (tail_drop),
       .psfp_stat_i     (psfp_stat),
+      .psfp_gap_o      (psfp_gap),
       .fdb_evt_i       (fdb_evt),
       .gate_evt_i      (gate_evt),
       .ts_evt_i        (ts_evt[NUM_NET_PORTS-1:0]),
@@ -395,6 +397,7 @@ module bj_tsn_switch
       .pol_valid_i    (pol_valid),
       .pol_req_i      (pol_req),
       .pol_hold_o     (pol_hold),
+      .stat_gap_i     (psfp_gap),
       .pol_valid_o    (pol_rsp_valid),
       .pol_drop_o     (pol_drop),
       .stat_o         (psfp_stat),

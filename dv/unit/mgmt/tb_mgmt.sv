@@ -11,6 +11,9 @@ module tb_mgmt;
   localparam logic [1:0] SlvErr = 2'b10;
   localparam longint NsPerSec = 64'd1_000_000_000;
   localparam longint SecMask = (64'd1 << SEC_W) - 1;
+  // Filter and gate counter reads, AR handshake to R: the free path plus the
+  // longest wait for a cycle without an outcome
+  localparam int PsfpReadMax = 6 + PSFP_GAP_WAIT + PSFP_GAP_DELAY;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -55,6 +58,19 @@ module tb_mgmt;
   bj_rx_stat_t [NUM_STREAMS-1:0] rx_stat = '0;
   bj_tx_stat_t [NUM_STREAMS-1:0] tx_stat = '0;
   bj_psfp_stat_t psfp_stat = '0;
+  logic psfp_gap;
+
+  // Commit and policing: a gap request holds commit for one cycle, which
+  // leaves that cycle without an outcome when it leaves policing
+  bit psfp_hole[longint];
+  int psfp_gaps = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && psfp_gap) begin
+      psfp_hole[cyc+POLICE_LAT] = 1;
+      psfp_gaps++;
+    end
+  end
   bj_fdb_evt_t fdb_evt = '0;
   bj_gate_evt_t gate_evt = '0;
   bj_ts_evt_t [NUM_NET_PORTS-1:0] ts_evt = '0;
@@ -111,6 +127,7 @@ module tb_mgmt;
       .commit_stat_i   (commit_stat),
       .tail_drop_i     (tail_drop),
       .psfp_stat_i     (psfp_stat),
+      .psfp_gap_o      (psfp_gap),
       .fdb_evt_i       (fdb_evt),
       .gate_evt_i      (gate_evt),
       .ts_evt_i        (ts_evt),
@@ -1179,7 +1196,7 @@ module tb_mgmt;
       sw_m[SW_FDB_DROP_FULL] += fdb_evt.learn_drop_full;
       sw_m[SW_FDB_DROP_FIFO] += fdb_evt.learn_drop_fifo;
       psfp_stat = '0;
-      if ($urandom_range(0, 99) < psfp_pct) begin
+      if ($urandom_range(0, 99) < psfp_pct && !psfp_hole.exists(cyc)) begin
         psfp_stat.valid  = 1'b1;
         psfp_stat.filter = FILTER_W'($urandom_range(0, filter_rows - 1) * 37);
         psfp_stat.sgate  = SGATE_W'($urandom_range(0, filter_rows - 1) * 5);
@@ -1305,6 +1322,39 @@ module tb_mgmt;
     $display("snapshot: %0d reads across the carry", reads);
   endtask
 
+  // Filter and gate reads while an outcome arrives in every cycle that commit
+  // is not held
+  task automatic psfp_read_bound_test();
+    int latency_max = 0;
+    int reads = 0;
+    int gaps_before = psfp_gaps;
+    fork
+      stat_burst(3000, 100, 8);
+      begin
+        repeat (20) @(negedge clk);
+        for (int n = 0; n < 120; n++) begin
+          logic [31:0] data;
+          logic [1:0] resp;
+          longint rhs;
+          int r = n % 8;
+          logic [15:0] addr;
+          addr = n % 2 == 0 ? 16'hC000 + 16'(((r * 37) % NUM_FILTERS) * 'h40 + 8 * (n % 5)) :
+              16'hB800 + 16'(((r * 5) % NUM_SGATES) * 'h10 + 8 * ((n / 2) % 2));
+          axi_read(addr, 0, 0, data, resp, rhs);
+          check(resp == Okay, $sformatf("counter 0x%04h response %0d", addr, resp));
+          if (int'(cyc - rhs) > latency_max) latency_max = int'(cyc - rhs);
+          reads++;
+        end
+      end
+    join
+    check_all_counters(8);
+    check(psfp_gaps > gaps_before, "no gap request under a full outcome stream");
+    check(latency_max <= PsfpReadMax, $sformatf(
+          "filter or gate counter read took %0d cycles", latency_max));
+    $display("FIGURE psfp_counter_read_latency %0d cycles (%0d reads, %0d gap requests)",
+             latency_max, reads, psfp_gaps - gaps_before);
+  endtask
+
   task automatic stats_tests();
     logic [31:0] data;
     logic [1:0] resp;
@@ -1344,6 +1394,7 @@ module tb_mgmt;
     $display("FIGURE counter_read_latency %0d cycles", latency_max);
 
     snapshot_test();
+    psfp_read_bound_test();
 
     // Clear one group at a time
     axi_write(at("STATS_CLEAR"), 32'(1 << STAT_TX), 4'hF, 0, 0, 0, resp, hs, bc);

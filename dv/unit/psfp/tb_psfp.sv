@@ -27,6 +27,9 @@ module tb_psfp;
   logic pol_valid;
   bj_police_req_t pol_req;
   logic pol_hold;
+  logic stat_gap = 1'b0;
+  bit gap_noise = 0;
+  int gap_holds = 0;
   logic pol_rsp_valid;
   bj_drop_e pol_drop;
   bj_psfp_stat_t stat;
@@ -50,6 +53,7 @@ module tb_psfp;
       .pol_valid_i    (pol_valid),
       .pol_req_i      (pol_req),
       .pol_hold_o     (pol_hold),
+      .stat_gap_i     (stat_gap),
       .pol_valid_o    (pol_rsp_valid),
       .pol_drop_o     (pol_drop),
       .stat_o         (stat),
@@ -922,7 +926,10 @@ module tb_psfp;
 
     table_rules();
     identification();
+    gap_noise = 1;
     policing_random();
+    gap_noise = 0;
+    if (gap_holds < 100) $fatal(1, "tb_psfp: only %0d gap requests", gap_holds);
     meter_rates();
     gate_closures();
     idle(20);
@@ -930,6 +937,18 @@ module tb_psfp;
     if (errors == 0) $display("PASS tb_psfp: %0d checks", checks);
     else $display("FAIL tb_psfp: %0d errors in %0d checks", errors, checks);
     $finish;
+  end
+
+  // Gap requests of the statistics block hold commit in their own cycle
+  always @(negedge clk) begin
+    stat_gap <= gap_noise && $urandom_range(15) == 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && stat_gap) begin
+      check(pol_hold, "gap request without a commit hold");
+      gap_holds++;
+    end
   end
 
   initial begin

@@ -136,8 +136,6 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - Two planted faults of stream filtering survive and are waived with their
   reasons in `dv/mutants/waivers.txt`. One of them shows that no test checks
   a stream gate's octet limit right after reset.
-- Reads of the stream filter and stream gate counters have no upper bound
-  while a filtering outcome arrives in every cycle.
 - Time to close can read low during a stretched last cycle (cycle time
   extension), and an entry shorter than about 12 cycles after truncation
   delays the next change.
