@@ -596,6 +596,13 @@ The filter table (target 6) has 256 entries indexed by the stream handle.
    * - [28:21]
      - ``METER``
      - Flow meter, 0 to 255
+   * - [29]
+     - ``BLOCK_OVERSIZE``
+     - Block the filter after a frame longer than ``MAX_SDU``
+       (StreamBlockedDueToOversizeFrameEnable)
+   * - [30]
+     - ``BLOCKED``
+     - Read only: the filter is blocked (StreamBlockedDueToOversizeFrame)
    * - [31]
      - ``ENABLE``
      - Filter in use; a frame whose filter has ``ENABLE`` 0 is not filtered
@@ -641,7 +648,18 @@ applies decides its outcome:
 
 L is the frame length as received, FCS included (64 to 9,216). The frames
 that stop at an earlier check do not charge the gate's octet count or the
-meter. Every filtered frame gives one PSFP result (``bj_psfp_stat_t``) to the
+meter.
+
+A frame that is discarded because L is above ``MAX_SDU`` sets ``BLOCKED`` of
+its filter when ``BLOCK_OVERSIZE`` is set (IEEE 802.1Q clause 8.6.5.3). While
+``BLOCKED`` is set, every frame of the filter that reaches the ``MAX_SDU``
+check is discarded there, whatever its length, with the same outcome as an
+oversize frame. Frames are taken in commit order, so the frame committed
+right after the oversize frame is already discarded. A frame stopped by an
+earlier check never sets ``BLOCKED``. A table write of the filter clears
+``BLOCKED`` (and sets ``BLOCK_OVERSIZE`` from the written entry), except that
+a block set in the cycle of that write stays set. ``BLOCKED`` is 0 after
+reset. Every filtered frame gives one PSFP result (``bj_psfp_stat_t``) to the
 statistics block, with its filter and gate, for the per-filter counters.
 
 Stream gates
@@ -771,7 +789,7 @@ Table commands and timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Bits that the filter and meter entries do not name are ignored on write and
-read as 0. The three tables take reads and writes only. Other operations, and indices of
+read as 0, and so is ``BLOCKED`` on write. The three tables take reads and writes only. Other operations, and indices of
 256 or more, fail with ``ERR``. A write returns zero ``TBL_RDATA``, and a read
 returns the entry (all 256 bits of the table data in ``TBL_WDATA0`` to
 ``TBL_WDATA7`` and ``TBL_RDATA0`` to ``TBL_RDATA7``). A stream

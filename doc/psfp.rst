@@ -92,6 +92,19 @@ Frames without a filter pass through with ``DROP_NONE``, so commit gets an
 answer for every frame, in order. Commit holds the frame in a FIFO of
 ``POLICE_LAT`` + 2 entries until its answer comes (``doc/commit_queue.rst``).
 
+Oversize block
+~~~~~~~~~~~~~~
+
+``BLOCK_OVERSIZE`` and ``BLOCKED`` of the 256 filters are kept in flops
+beside the filter table, because commit knows a frame's filter but not its
+entry. At P+1 the frame's ``BLOCKED`` bit is read with a 256-way mux and ORed
+into the maximum SDU check, and a frame that fails the length check itself
+with ``BLOCK_OVERSIZE`` set sets ``BLOCKED`` at the next edge. The next frame
+is at P+1 one cycle later at the earliest, so it already sees the block. A
+filter write loads ``BLOCK_OVERSIZE`` and clears ``BLOCKED`` in its own cycle,
+and a block set in that cycle wins. A filter read returns ``BLOCKED`` from the
+flops, and the table itself always holds 0 in that bit.
+
 Gate check
 ~~~~~~~~~~
 
@@ -214,6 +227,11 @@ specification (the model reads the unit's tick counter for the time base).
      - Invalid receive closure and reopening, octet limit with and without
        the closure, ticks, back-to-back frames against the limit, maximum SDU
        ahead of a closed gate, register errors
+   * - Oversize block
+     - An early-dropped oversize frame and a frame at the limit do not block,
+       one frame above the limit blocks its filter and 20 back-to-back
+       frames behind it are discarded, a filter without the enable is not
+       blocked, ``BLOCKED`` reads back, and a filter write clears it
 
 Results of the runs made with the unit in place:
 
@@ -248,7 +266,5 @@ Limits
   and the filter does not look at the frame's priority.
 * The octet count is the count of the interval in progress at commit, which
   can differ from the interval in which the header sampled the gate.
-* There is no blocking of a stream after an oversized frame
-  (``StreamBlockedDueToOversizeFrame`` of IEEE 802.1Q clause 8.6.5.3).
 * The per-filter counters live in management, and the register bus of the
   region is not connected at the top level until management routes it.

@@ -118,9 +118,10 @@ module bj_psfp
   logic filter_done;
   logic [FILTER_ENTRY_W-1:0] filter_rdata;
 
+  // BLOCKED lives in flops, so the table keeps it zero
   always_comb begin
     filter_wdata = bj_filter_entry_t'(cmd_q.wdata[FILTER_ENTRY_W-1:0]);
-    filter_wdata.reserved = '0;
+    filter_wdata.blocked = 1'b0;
   end
 
   bj_fwd_index_table #(
@@ -180,9 +181,36 @@ module bj_psfp
 
   assign look_o = look_q;
 
-  // Interval ticks only matter at commit
+  // Interval ticks and the oversize block only matter at commit
   logic unused_look;
-  assign unused_look = ^{filter_entry.reserved, gate_now.tick};
+  assign unused_look = ^{filter_entry.blocked, filter_entry.block_oversize, gate_now.tick};
+
+  // Blocking after an oversize frame (IEEE 802.1Q clause 8.6.5.3). The enable
+  // is kept in flops beside the table so that commit can look it up by filter.
+  // A frame longer than MAX_SDU of a filter with the enable set blocks the
+  // filter, and every later frame of the filter is discarded as oversize until
+  // a table write of the filter clears the block. A block set in the cycle of
+  // that write stays set.
+  logic [NUM_FILTERS-1:0] block_enable_q;
+  logic [NUM_FILTERS-1:0] blocked_q;
+  logic filter_write;
+  logic block_set;
+  logic [FILTER_W-1:0] block_filter;
+
+  assign filter_write = filter_cmd && cmd_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_enable_q <= '0;
+      blocked_q <= '0;
+    end else begin
+      if (filter_write) begin
+        block_enable_q[cmd_q.index[FILTER_W-1:0]] <= filter_wdata.block_oversize;
+        blocked_q[cmd_q.index[FILTER_W-1:0]] <= 1'b0;
+      end
+      if (block_set) blocked_q[block_filter] <= 1'b1;
+    end
+  end
 
   // Policing stage 1: maximum SDU, then the gate and meter reads
   logic q1_valid_q;
@@ -195,7 +223,13 @@ module bj_psfp
     q1_req_q <= pol_req_i;
   end
 
-  assign q1_sdu_bad = q1_req_q.max_sdu != '0 && q1_req_q.len > q1_req_q.max_sdu;
+  logic q1_oversize;
+
+  assign q1_oversize = q1_req_q.max_sdu != '0 && q1_req_q.len > q1_req_q.max_sdu;
+  assign q1_sdu_bad = q1_oversize || blocked_q[q1_req_q.filter];
+  assign block_set = q1_valid_q && q1_req_q.psfp && !q1_req_q.early_drop && q1_oversize &&
+      block_enable_q[q1_req_q.filter];
+  assign block_filter = q1_req_q.filter;
   assign q1_reach   = q1_valid_q && q1_req_q.psfp && !q1_req_q.early_drop && !q1_sdu_bad;
   assign q1_touch   = q1_valid_q && q1_req_q.psfp && q1_req_q.meter_en;
 
@@ -354,6 +388,14 @@ module bj_psfp
     stat_o.result = red ? PSFP_DROP_RED : last.result;
   end
 
+  // A filter reads back with its BLOCKED flag
+  bj_filter_entry_t filter_read;
+
+  always_comb begin
+    filter_read = bj_filter_entry_t'(filter_rdata);
+    filter_read.blocked = blocked_q[cmd_q.index[FILTER_W-1:0]];
+  end
+
   // Command completion
   always_comb begin
     done = 1'b0;
@@ -365,7 +407,7 @@ module bj_psfp
       if (!cmd_write) done_rdata = TBL_DATA_W'(sid_rdata);
     end else if (filter_cmd) begin
       done = filter_done;
-      if (!cmd_write) done_rdata = TBL_DATA_W'(filter_rdata);
+      if (!cmd_write) done_rdata = TBL_DATA_W'(filter_read);
     end else if (meter_cmd) begin
       done = cmd_write ? meter_write : started_q;
       if (!cmd_write) done_rdata = TBL_DATA_W'(meter_rdata);

@@ -57,7 +57,8 @@ package bj_psfp_pkg;
   // Stream filter entry, bits [31:0] of the table data
   typedef struct packed {
     logic               enable;
-    logic [1:0]         reserved;
+    logic               blocked;
+    logic               block_oversize;
     logic [METER_W-1:0] meter;
     logic               meter_en;
     logic [SGATE_W-1:0] sgate;

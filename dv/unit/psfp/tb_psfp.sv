@@ -85,6 +85,7 @@ module tb_psfp;
   // Reference tables
   bj_sid_entry_t sid_m[NUM_STREAM_IDS];
   bj_filter_entry_t filter_m[NUM_FILTERS];
+  bit blocked_m[NUM_FILTERS];
   bj_meter_cfg_t meter_m[NUM_METERS];
 
   // Last stream identification write, for lookups that overlap it
@@ -243,6 +244,7 @@ module tb_psfp;
                                        output bit stat_valid, output bj_psfp_res_e result,
                                        output bit yellow);
     bit sdu_bad;
+    bit oversize;
     bit reach;
     bit gate_drop;
     bit meter_drop;
@@ -251,7 +253,9 @@ module tb_psfp;
     result = PSFP_PASS;
     yellow = 0;
     if (!q.psfp) return;
-    sdu_bad = q.max_sdu != 0 && q.len > q.max_sdu;
+    oversize = q.max_sdu != 0 && q.len > q.max_sdu;
+    sdu_bad = oversize || blocked_m[q.filter];
+    if (!q.early_drop && oversize && filter_m[q.filter].block_oversize) blocked_m[q.filter] = 1;
     reach = !q.early_drop && !sdu_bad;
     gate_drop = 0;
     if (reach) begin
@@ -378,8 +382,9 @@ module tb_psfp;
     logic err;
     logic [TBL_DATA_W-1:0] rdata;
     tbl_op(TBL_FILTER, TBL_OP_WRITE, index, {224'($urandom), f}, err, rdata);
-    f.reserved = '0;
+    f.blocked = 1'b0;
     filter_m[index] = f;
+    blocked_m[index] = 0;
     check(!err && rdata == '0, "filter write");
   endtask
 
@@ -591,7 +596,7 @@ module tb_psfp;
       f = bj_filter_entry_t'($urandom);
       filter_write(i * 31, f);
       tbl_op(TBL_FILTER, TBL_OP_READ, i * 31, '0, err, rdata);
-      f.reserved = '0;
+      f.blocked = 1'b0;
       check(!err && rdata == TBL_DATA_W'(f), "filter read back");
       cfg = bj_meter_cfg_t'({$urandom, $urandom, $urandom, $urandom});
       cfg.mark_red_enable = 1'b0;
@@ -788,6 +793,72 @@ module tb_psfp;
     check(pass_frames == 3 && red_frames > 1500, "mark all frames red");
   endtask
 
+  // Blocking after an oversize frame, and its clear by a filter write
+  task automatic oversize_block();
+    bj_filter_entry_t f;
+    bj_police_req_t q;
+    logic err;
+    logic [TBL_DATA_W-1:0] rdata;
+    int block_drops;
+    f = '0;
+    f.enable = 1'b1;
+    f.block_oversize = 1'b1;
+    f.sgate = 6'd50;
+    f.max_sdu = LEN_W'(500);
+    filter_write(60, f);
+    f.block_oversize = 1'b0;
+    filter_write(61, f);
+    q = '0;
+    q.psfp = 1'b1;
+    q.sgate = 6'd50;
+    q.max_sdu = LEN_W'(500);
+    q.filter = 8'd60;
+
+    // An early-dropped oversize frame and frames within the limit do not block
+    q.len = LEN_W'(900);
+    q.early_drop = 1'b1;
+    send_frame(q);
+    q.early_drop = 1'b0;
+    q.len = LEN_W'(500);
+    send_frame(q);
+    idle(12);
+    tbl_op(TBL_FILTER, TBL_OP_READ, 60, '0, err, rdata);
+    check(!err && !rdata[30], "filter blocked without an oversize frame");
+
+    // One oversize frame blocks filter 60 but not filter 61, which has no enable
+    q.len = LEN_W'(501);
+    send_frame(q);
+    q.filter = 8'd61;
+    send_frame(q);
+    q.len = LEN_W'(64);
+    send_frame(q);
+    q.filter = 8'd60;
+    block_drops = 0;
+    for (int i = 0; i < 20; i++) begin
+      @(negedge clk);
+      q.len = LEN_W'($urandom_range(64, 500));
+      offer(q, 1);
+      if (pol_valid) block_drops++;
+    end
+    @(negedge clk);
+    pol_valid = 1'b0;
+    idle(12);
+    tbl_op(TBL_FILTER, TBL_OP_READ, 60, '0, err, rdata);
+    check(!err && rdata[30] && rdata[29], "BLOCKED not set by an oversize frame");
+    tbl_op(TBL_FILTER, TBL_OP_READ, 61, '0, err, rdata);
+    check(!err && !rdata[30], "filter without the enable blocked");
+    check(blocked_m[60] && block_drops > 10, "the model saw no block");
+
+    // A write of the filter clears the block
+    f.block_oversize = 1'b1;
+    filter_write(60, f);
+    tbl_op(TBL_FILTER, TBL_OP_READ, 60, '0, err, rdata);
+    check(!err && !rdata[30], "filter write did not clear BLOCKED");
+    q.len = LEN_W'(300);
+    send_frame(q);
+    idle(12);
+  endtask
+
   task automatic gate_closures();
     bj_police_req_t q;
     logic [31:0] rdata;
@@ -903,7 +974,10 @@ module tb_psfp;
     for (int g = 0; g < NUM_SGATES; g++)
     sgate[g] = '{open: 1'b1, ipv_valid: 1'b0, ipv: '0, tick: 1'b0};
     for (int i = 0; i < NUM_STREAM_IDS; i++) sid_m[i] = '0;
-    for (int i = 0; i < NUM_FILTERS; i++) filter_m[i] = '0;
+    for (int i = 0; i < NUM_FILTERS; i++) begin
+      filter_m[i]  = '0;
+      blocked_m[i] = 0;
+    end
     for (int i = 0; i < NUM_METERS; i++) begin
       meter_m[i] = '0;
       tc_m[i] = 0;
@@ -932,6 +1006,7 @@ module tb_psfp;
     if (gap_holds < 100) $fatal(1, "tb_psfp: only %0d gap requests", gap_holds);
     meter_rates();
     gate_closures();
+    oversize_block();
     idle(20);
 
     if (errors == 0) $display("PASS tb_psfp: %0d checks", checks);

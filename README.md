@@ -129,8 +129,8 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - The receive header FIFO wait has a hard bound for express contexts only.
 - Stream gate lists are kept in flops (about 151,000) rather than in RAM
   banks, and `bj_gate_list.sv` is at the size where it should be split.
-- Stream filtering does not rewrite DEI of yellow frames, has no wildcard
-  filters and does not block a stream after an oversize frame. A flood on one
+- Stream filtering does not rewrite DEI of yellow frames and has no wildcard
+  filters. A flood on one
   meter commits at least 14 frames in 16 cycles, because commit leaves a gap
   when a frame would follow one of the same meter across a refill tick.
 - Two planted faults of stream filtering survive and are waived with their
