@@ -362,14 +362,21 @@ across second boundaries and a reset in the middle of the run.
 
    * - Run
      - Result
-   * - ``tb_mgmt``, seeds 1 and 7
-     - Pass, 36,288 checks
-   * - ``make lint``, ``make elab``
+   * - ``tb_mgmt``, seed 1
+     - Pass, 38,252 checks, filter and gate reads within 23 cycles under a
+       full outcome stream
+   * - ``make lint``
      - Clean
-   * - Top-level tests
-     - 18 of 19 pass. ``regs`` fails because the testbench register model
-       does not yet know the new registers and is listed in
-       ``dv/tests/known_failures.txt``.
+   * - ``make elab``
+     - Not run for this version
+   * - Top-level ``regs``, ``tables``, ``learn``, ``learn_aging``,
+       ``psfp_ident``, ``psfp_filter``, ``psfp_meter``, ``irq``,
+       ``egress_ts``
+     - Pass
+   * - Top-level ``stats_lines``
+     - Fails at the snapshot step, on a counter the testbench model cannot
+       know (a truncated frame on port 0). Listed in
+       ``dv/tests/known_failures.txt``
 
 Synthesis and timing of the new statistics pipelines have not been run. The
 top level in this version feeds the transmit statistics with the frame pulse
