@@ -300,6 +300,14 @@ Egress edits
    and an unchanged frame keeps its own. A popped frame that would have fewer
    than 60 octets before its FCS is padded with zero octets to 60.
 
+Table commands
+   Header lookups take one header per cycle and are never paused by table
+   commands. The VLAN table, the multicast groups and the stream filters each
+   keep a second copy that only table commands read, and every write goes
+   into both copies in the same cycle. A table read therefore takes no lookup
+   slot, and a header whose lookup reads an entry after a write sees the new
+   entry.
+
 Learning and aging
 ------------------
 
@@ -473,9 +481,13 @@ order it takes them, so every change sees the result of the one before.
      - A learn taken after the flush passed the key's set stays. To be sure
        a port's addresses are gone, clear its ``LEARN`` before the flush
    * - A scan removing an entry that a lookup hits
-     - A hit recorded before the scan writes the set keeps the entry. A header
-       whose lookup reads the set up to the cycle of the removal is forwarded
-       with the entry
+     - The age-out wins. A scan step reads its set (cycle c) and writes it two
+       cycles later. A header whose lookup reads the set before cycle c counts
+       as a use and keeps the entry. A header whose lookup reads the set in
+       cycle c or later finds no entry: its DA is unknown (the frame floods),
+       and its SA misses, so the frame requests learning as for a new address.
+       A header is therefore forwarded with an entry exactly when its hit
+       counts for aging
    * - Two frames with one new SA
      - Two requests, one insert. The second request finds the key and
        changes nothing, or moves it if the ports differ
@@ -584,6 +596,13 @@ The filter table (target 6) has 256 entries indexed by the stream handle.
    * - [28:21]
      - ``METER``
      - Flow meter, 0 to 255
+   * - [29]
+     - ``BLOCK_OVERSIZE``
+     - Block the filter after a frame longer than ``MAX_SDU``
+       (StreamBlockedDueToOversizeFrameEnable)
+   * - [30]
+     - ``BLOCKED``
+     - Read only: the filter is blocked (StreamBlockedDueToOversizeFrame)
    * - [31]
      - ``ENABLE``
      - Filter in use; a frame whose filter has ``ENABLE`` 0 is not filtered
@@ -629,7 +648,18 @@ applies decides its outcome:
 
 L is the frame length as received, FCS included (64 to 9,216). The frames
 that stop at an earlier check do not charge the gate's octet count or the
-meter. Every filtered frame gives one PSFP result (``bj_psfp_stat_t``) to the
+meter.
+
+A frame that is discarded because L is above ``MAX_SDU`` sets ``BLOCKED`` of
+its filter when ``BLOCK_OVERSIZE`` is set (IEEE 802.1Q clause 8.6.5.3). While
+``BLOCKED`` is set, every frame of the filter that reaches the ``MAX_SDU``
+check is discarded there, whatever its length, with the same outcome as an
+oversize frame. Frames are taken in commit order, so the frame committed
+right after the oversize frame is already discarded. A frame stopped by an
+earlier check never sets ``BLOCKED``. A table write of the filter clears
+``BLOCKED`` (and sets ``BLOCK_OVERSIZE`` from the written entry), except that
+a block set in the cycle of that write stays set. ``BLOCKED`` is 0 after
+reset. Every filtered frame gives one PSFP result (``bj_psfp_stat_t``) to the
 statistics block, with its filter and gate, for the per-filter counters.
 
 Stream gates
@@ -759,7 +789,7 @@ Table commands and timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Bits that the filter and meter entries do not name are ignored on write and
-read as 0. The three tables take reads and writes only. Other operations, and indices of
+read as 0, and so is ``BLOCKED`` on write. The three tables take reads and writes only. Other operations, and indices of
 256 or more, fail with ``ERR``. A write returns zero ``TBL_RDATA``, and a read
 returns the entry (all 256 bits of the table data in ``TBL_WDATA0`` to
 ``TBL_WDATA7`` and ``TBL_RDATA0`` to ``TBL_RDATA7``). A stream
@@ -2202,6 +2232,14 @@ The counters of the statistics block sit at 0x8000 to 0xFFFF, each at an
 8-byte aligned address A with its low word at A and its high word at A + 4.
 Addresses of the block that hold no counter read 0 with SLVERR, and every
 write to the block gets SLVERR.
+
+A counter read is answered (``rvalid``) at most 8 cycles after its address
+handshake, and a read of a stream filter or stream gate counter at most 23
+cycles after it. Those two groups count one filtering outcome per cycle and
+need a cycle without one for the read. When none comes for 8 cycles, the read
+holds commit for one cycle (commit takes no frame in it), which frees a cycle
+9 cycles later. Commit therefore loses at most one cycle per filter or gate
+counter read.
 
 Reading a 64-bit value takes two reads, low word first. The read of a low word
 copies the counter's high word into a snapshot register, and a following read

@@ -18,13 +18,13 @@ module bj_psfp
     input  bj_sid_key_t                     look_key_i,
     input  logic                            look_dei_i,
     output bj_psfp_look_t                   look_o,
-    output logic                            look_hold_o,
     // Stream gate state from the gate engine
     input  bj_sgate_t      [NUM_SGATES-1:0] sgate_i,
     // Policing at commit, answer POLICE_LAT cycles after the request
     input  logic                            pol_valid_i,
     input  bj_police_req_t                  pol_req_i,
     output logic                            pol_hold_o,
+    input  logic                            stat_gap_i,
     output logic                            pol_valid_o,
     output bj_drop_e                        pol_drop_o,
     output bj_psfp_stat_t                   stat_o,
@@ -118,9 +118,10 @@ module bj_psfp
   logic filter_done;
   logic [FILTER_ENTRY_W-1:0] filter_rdata;
 
+  // BLOCKED lives in flops, so the table keeps it zero
   always_comb begin
     filter_wdata = bj_filter_entry_t'(cmd_q.wdata[FILTER_ENTRY_W-1:0]);
-    filter_wdata.reserved = '0;
+    filter_wdata.blocked = 1'b0;
   end
 
   bj_fwd_index_table #(
@@ -139,8 +140,7 @@ module bj_psfp
       .cmd_addr_i   (cmd_q.index[FILTER_W-1:0]),
       .cmd_wdata_i  (filter_wdata),
       .cmd_done_o   (filter_done),
-      .cmd_rdata_o  (filter_rdata),
-      .hold_o       (look_hold_o)
+      .cmd_rdata_o  (filter_rdata)
   );
 
   // Filter and gate of the header
@@ -181,9 +181,36 @@ module bj_psfp
 
   assign look_o = look_q;
 
-  // Interval ticks only matter at commit
+  // Interval ticks and the oversize block only matter at commit
   logic unused_look;
-  assign unused_look = ^{filter_entry.reserved, gate_now.tick};
+  assign unused_look = ^{filter_entry.blocked, filter_entry.block_oversize, gate_now.tick};
+
+  // Blocking after an oversize frame (IEEE 802.1Q clause 8.6.5.3). The enable
+  // is kept in flops beside the table so that commit can look it up by filter.
+  // A frame longer than MAX_SDU of a filter with the enable set blocks the
+  // filter, and every later frame of the filter is discarded as oversize until
+  // a table write of the filter clears the block. A block set in the cycle of
+  // that write stays set.
+  logic [NUM_FILTERS-1:0] block_enable_q;
+  logic [NUM_FILTERS-1:0] blocked_q;
+  logic filter_write;
+  logic block_set;
+  logic [FILTER_W-1:0] block_filter;
+
+  assign filter_write = filter_cmd && cmd_write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      block_enable_q <= '0;
+      blocked_q <= '0;
+    end else begin
+      if (filter_write) begin
+        block_enable_q[cmd_q.index[FILTER_W-1:0]] <= filter_wdata.block_oversize;
+        blocked_q[cmd_q.index[FILTER_W-1:0]] <= 1'b0;
+      end
+      if (block_set) blocked_q[block_filter] <= 1'b1;
+    end
+  end
 
   // Policing stage 1: maximum SDU, then the gate and meter reads
   logic q1_valid_q;
@@ -196,7 +223,13 @@ module bj_psfp
     q1_req_q <= pol_req_i;
   end
 
-  assign q1_sdu_bad = q1_req_q.max_sdu != '0 && q1_req_q.len > q1_req_q.max_sdu;
+  logic q1_oversize;
+
+  assign q1_oversize = q1_req_q.max_sdu != '0 && q1_req_q.len > q1_req_q.max_sdu;
+  assign q1_sdu_bad = q1_oversize || blocked_q[q1_req_q.filter];
+  assign block_set = q1_valid_q && q1_req_q.psfp && !q1_req_q.early_drop && q1_oversize &&
+      block_enable_q[q1_req_q.filter];
+  assign block_filter = q1_req_q.filter;
   assign q1_reach   = q1_valid_q && q1_req_q.psfp && !q1_req_q.early_drop && !q1_sdu_bad;
   assign q1_touch   = q1_valid_q && q1_req_q.psfp && q1_req_q.meter_en;
 
@@ -325,9 +358,9 @@ module bj_psfp
       .busy_o     (meter_busy)
   );
 
-  // Commit takes no frame while a meter command waits or runs, or when the
-  // meter asks for a gap
-  assign pol_hold_o = busy_q && cmd_q.target == TBL_METER || meter_stall;
+  // Commit takes no frame while a meter command waits or runs, when the meter
+  // asks for a gap, or when a counter read needs a cycle without an outcome
+  assign pol_hold_o = busy_q && cmd_q.target == TBL_METER || meter_stall || stat_gap_i;
 
   // Verdict
   bj_police_wait_t last;
@@ -355,6 +388,14 @@ module bj_psfp
     stat_o.result = red ? PSFP_DROP_RED : last.result;
   end
 
+  // A filter reads back with its BLOCKED flag
+  bj_filter_entry_t filter_read;
+
+  always_comb begin
+    filter_read = bj_filter_entry_t'(filter_rdata);
+    filter_read.blocked = blocked_q[cmd_q.index[FILTER_W-1:0]];
+  end
+
   // Command completion
   always_comb begin
     done = 1'b0;
@@ -366,7 +407,7 @@ module bj_psfp
       if (!cmd_write) done_rdata = TBL_DATA_W'(sid_rdata);
     end else if (filter_cmd) begin
       done = filter_done;
-      if (!cmd_write) done_rdata = TBL_DATA_W'(filter_rdata);
+      if (!cmd_write) done_rdata = TBL_DATA_W'(filter_read);
     end else if (meter_cmd) begin
       done = cmd_write ? meter_write : started_q;
       if (!cmd_write) done_rdata = TBL_DATA_W'(meter_rdata);

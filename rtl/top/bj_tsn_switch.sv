@@ -176,13 +176,13 @@ module bj_tsn_switch
   bj_sid_key_t psfp_look_key;
   logic psfp_look_dei;
   bj_psfp_look_t psfp_look;
-  logic psfp_hold;
   logic pol_valid;
   bj_police_req_t pol_req;
   logic pol_hold;
   logic pol_rsp_valid;
   bj_drop_e pol_drop;
   bj_psfp_stat_t psfp_stat;
+  logic psfp_gap;
   bj_sgate_t [NUM_SGATES-1:0] sgate;
   bj_reg_req_t psfp_reg_req;
   bj_reg_rsp_t psfp_reg_rsp;
@@ -251,6 +251,7 @@ module bj_tsn_switch
       .commit_stat_i   (commit_stat),
       .tail_drop_i     (tail_drop),
       .psfp_stat_i     (psfp_stat),
+      .psfp_gap_o      (psfp_gap),
       .fdb_evt_i       (fdb_evt),
       .gate_evt_i      (gate_evt),
       .ts_evt_i        (ts_evt[NUM_NET_PORTS-1:0]),
@@ -405,7 +406,6 @@ module bj_tsn_switch
       .psfp_look_key_o  (psfp_look_key),
       .psfp_look_dei_o  (psfp_look_dei),
       .psfp_look_i      (psfp_look),
-      .psfp_hold_i      (psfp_hold),
       .learn_valid_i    (learn_valid),
       .learn_i          (learn_req),
       .fdb_evt_o        (fdb_evt)
@@ -419,11 +419,11 @@ module bj_tsn_switch
       .look_key_i     (psfp_look_key),
       .look_dei_i     (psfp_look_dei),
       .look_o         (psfp_look),
-      .look_hold_o    (psfp_hold),
       .sgate_i        (sgate),
       .pol_valid_i    (pol_valid),
       .pol_req_i      (pol_req),
       .pol_hold_o     (pol_hold),
+      .stat_gap_i     (psfp_gap),
       .pol_valid_o    (pol_rsp_valid),
       .pol_drop_o     (pol_drop),
       .stat_o         (psfp_stat),

@@ -175,6 +175,18 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   stretches, and an entry shorter than 32 cycles (after truncation by the
   cycle time) can delay the next change. Both are limits stated with their
   reasons in `doc/interface.rst` ("Schedule" and "Time to close").
+- Stream gate lists are kept in flops (about 151,000) rather than in RAM
+  banks, and `bj_gate_list.sv` is at the size where it should be split.
+- Stream filtering does not rewrite DEI of yellow frames and has no wildcard
+  filters. A flood on one
+  meter commits at least 14 frames in 16 cycles, because commit leaves a gap
+  when a frame would follow one of the same meter across a refill tick.
+- Two planted faults of stream filtering survive and are waived with their
+  reasons in `dv/mutants/waivers.txt`. One of them shows that no test checks
+  a stream gate's octet limit right after reset.
+- Time to close can read low during a stretched last cycle (cycle time
+  extension), and an entry shorter than about 12 cycles after truncation
+  delays the next change.
 - The queue manager's entry RAM is still 256 tiles of `fakeregfile_128x64`.
   In the whole-switch synthesis of the RTL before this round, its read address
   net failed by 6.9 ns before buffering (`doc/timing.rst`).
