@@ -40,6 +40,26 @@ PY
     return
   fi
 
+  # A fault that no test can catch is shown equivalent with Yosys's
+  # equivalence passes on the module it changes; a fault not proved
+  # equivalent counts as a survivor
+  if [ "${test%%:*}" = equiv ]; then
+    module=${test#equiv:}
+    read_gold="read_slang -D SYNTHESIS --top $module rtl/pkg/bj_pkg.sv $file -I rtl/common"
+    read_gate="read_slang -D SYNTHESIS --top $module rtl/pkg/bj_pkg.sv $dir/$file -I rtl/common"
+    script="$read_gold; prep -top $module; async2sync; rename $module gold; design -stash gold;
+      $read_gate; prep -top $module; async2sync; rename $module gate; design -stash gate;
+      design -copy-from gold -as gold gold; design -copy-from gate -as gate gate;
+      equiv_make gold gate equiv; hierarchy -top equiv; equiv_simple -seq 2; equiv_induct;
+      equiv_status -assert"
+    if TMPDIR=/tmp timeout 900 yosys -q -p "$script" > "$dir/equiv.log" 2>&1; then
+      echo "$id equivalent"
+    else
+      echo "$id survived"
+    fi
+    return
+  fi
+
   tb=${test%%:*}
   bin=build/unit/$tb/V$tb
   args="+verilator+rand+reset+2 +verilator+seed+1"
@@ -70,8 +90,9 @@ cat "$work/results.txt"
 killed=$(grep -c ' killed' "$work/results.txt" || true)
 survived=$(grep -c ' survived' "$work/results.txt" || true)
 nobuild=$(grep -c ' nobuild' "$work/results.txt" || true)
+equivalent=$(grep -c ' equivalent' "$work/results.txt" || true)
 waived=$(grep -c . dv/mutants/waivers.txt 2>/dev/null || true)
-echo "mutants: $killed killed, $survived survived, $nobuild did not build"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $nobuild did not build"
 unwaived=$(grep ' survived' "$work/results.txt" | cut -d' ' -f1 | while read -r id; do
   grep -q "^$id " dv/mutants/waivers.txt 2>/dev/null || echo "$id"; done)
 [ -z "$unwaived" ] || { echo "mutants: unwaived survivors: $unwaived"; exit 1; }
