@@ -12,9 +12,10 @@ SIM_FLAGS := --binary --timing --assert --timescale 1ns/1ps -DBJ_ASSERT_ON --x-i
              -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) --build-jobs $(JOBS)
 RUN_FLAGS := +verilator+rand+reset+2
 
-# SIM_OPT=-O0 builds the C++ of a testbench unoptimized: it compiles several
-# times faster and runs slower, which suits short runs while iterating
-SIM_OPT ?=
+# The testbenches' C++ is built at -O1, which compiles several times faster
+# than Verilator's -Os and runs about half as fast; over the whole suite that
+# is the quicker choice. SIM_OPT= (empty) gives Verilator's own flags.
+SIM_OPT ?= -O1
 ifneq ($(SIM_OPT),)
 SIM_FLAGS += -MAKEFLAGS "OPT_FAST=$(SIM_OPT) OPT_SLOW=$(SIM_OPT)"
 endif
