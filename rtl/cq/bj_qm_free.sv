@@ -22,17 +22,22 @@ module bj_qm_free
     output logic [DESC_CNT_W-1:0] free_o
 );
 
-  localparam int AheadDepth = 4;
+  localparam int AheadDepth = 6;
+  // Read latency of bj_ram_banked
+  localparam int FetchLatency = 3;
+  localparam int FlightW = $clog2(FetchLatency + 1);
   localparam int AheadCountW = $clog2(AheadDepth + 1);
 
   logic [DESC_CNT_W-1:0] bump_q;
   logic [DESC_IDX_W-1:0] write_ptr_q;
   logic [DESC_IDX_W-1:0] read_ptr_q;
   logic [DESC_CNT_W-1:0] stored_q;
-  logic fetch_q;
-  logic fetch_bump_q;
-  logic [DESC_IDX_W-1:0] fetch_entry_q;
+  logic [FetchLatency-1:0] fetch_q;
+  logic [FetchLatency-1:0] fetch_bump_q;
+  logic [FetchLatency-1:0][DESC_IDX_W-1:0] fetch_entry_q;
+  logic [FlightW-1:0] flight;
   logic [DESC_IDX_W-1:0] ram_entry;
+  logic ram_wready;
   logic [AheadCountW-1:0] ahead_count;
   logic ahead_in_ready;
   logic bump_left;
@@ -42,7 +47,12 @@ module bj_qm_free
 
   // Fetch one entry per cycle while the ahead FIFO has room
   assign bump_left = bump_q != DESC_CNT_W'(NUM_DESC);
-  assign fetch = (32'(ahead_count) + 32'(fetch_q) < AheadDepth) && (bump_left || stored_q != '0);
+  always_comb begin
+    flight = '0;
+    for (int i = 0; i < FetchLatency; i++) flight = flight + FlightW'(fetch_q[i]);
+  end
+
+  assign fetch = (32'(ahead_count) + 32'(flight) < AheadDepth) && (bump_left || stored_q != '0);
   assign fetch_bump = fetch && bump_left;
   assign fetch_ram = fetch && !bump_left;
 
@@ -52,34 +62,39 @@ module bj_qm_free
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       stored_q <= '0;
-      fetch_q <= 1'b0;
-      fetch_bump_q <= 1'b0;
+      fetch_q <= '0;
+      fetch_bump_q <= '0;
       fetch_entry_q <= '0;
     end else begin
       if (fetch_bump) bump_q <= bump_q + 1'b1;
       if (return_i) write_ptr_q <= write_ptr_q + 1'b1;
       if (fetch_ram) read_ptr_q <= read_ptr_q + 1'b1;
       stored_q <= stored_q + DESC_CNT_W'(return_i) - DESC_CNT_W'(fetch_ram);
-      fetch_q <= fetch;
-      fetch_bump_q <= fetch_bump;
-      fetch_entry_q <= DESC_IDX_W'(bump_q);
+      fetch_q <= {fetch_q[FetchLatency-2:0], fetch};
+      fetch_bump_q <= {fetch_bump_q[FetchLatency-2:0], fetch_bump};
+      fetch_entry_q <= {fetch_entry_q[FetchLatency-2:0], DESC_IDX_W'(bump_q)};
     end
   end
 
   // Returned entries; a read never meets a write of the same slot because
-  // only slots written in earlier cycles are counted in stored_q
-  bj_ram_tp #(
+  // only slots written in earlier cycles are counted in stored_q. Both
+  // pointers step through the banks in turn, so a write that loses its bank
+  // to a read is written in the next cycle and the park never fills.
+  bj_ram_banked #(
       .DEPTH(NUM_DESC),
-      .WIDTH(DESC_IDX_W)
+      .WIDTH(DESC_IDX_W),
+      .BANKS(8),
+      .PARK (6)
   ) u_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (return_i),
-      .waddr_i(write_ptr_q),
-      .wdata_i(return_entry_i),
-      .re_i   (fetch_ram),
-      .raddr_i(read_ptr_q),
-      .rdata_o(ram_entry)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .we_i    (return_i),
+      .waddr_i (write_ptr_q),
+      .wdata_i (return_entry_i),
+      .wready_o(ram_wready),
+      .re_i    (fetch_ram),
+      .raddr_i (read_ptr_q),
+      .rdata_o (ram_entry)
   );
 
   // Entries ready to hand out
@@ -90,9 +105,9 @@ module bj_qm_free
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
-      .in_valid_i (fetch_q),
+      .in_valid_i (fetch_q[FetchLatency-1]),
       .in_ready_o (ahead_in_ready),
-      .in_data_i  (fetch_bump_q ? fetch_entry_q : ram_entry),
+      .in_data_i  (fetch_bump_q[FetchLatency-1] ? fetch_entry_q[FetchLatency-1] : ram_entry),
       .out_valid_o(alloc_valid_o),
       .out_ready_i(alloc_take_i),
       .out_data_o (alloc_entry_o),
@@ -100,10 +115,11 @@ module bj_qm_free
   );
 
   assign free_o = DESC_CNT_W'(NUM_DESC) - bump_q + stored_q + DESC_CNT_W'(ahead_count) +
-      DESC_CNT_W'(fetch_q);
+      DESC_CNT_W'(flight);
 
   // Checks
-  `BJ_ASSERT(AheadHasRoom, fetch_q |-> ahead_in_ready)
+  `BJ_ASSERT(AheadHasRoom, fetch_q[FetchLatency-1] |-> ahead_in_ready)
+  `BJ_ASSERT(ReturnNeverWaits, return_i |-> ram_wready)
   `BJ_ASSERT(TakeWhenValid, alloc_take_i |-> alloc_valid_o)
   `BJ_ASSERT(BumpInRange, 32'(bump_q) <= NUM_DESC)
   `BJ_ASSERT(StoredInRange, 32'(stored_q) <= NUM_DESC)

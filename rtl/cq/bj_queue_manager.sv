@@ -36,6 +36,9 @@ module bj_queue_manager
   localparam int QueueW = $clog2(NUM_QUEUES);
   localparam int PortCountW = $clog2(NUM_PORTS + 1);
   localparam int EntryW = $bits(bj_desc_t) + DESC_IDX_W;
+  localparam int EntryBanks = 8;
+  // Read latency of bj_ram_banked
+  localparam int FillLatency = 3;
 
   typedef struct packed {
     bj_desc_t              desc;
@@ -180,15 +183,16 @@ module bj_queue_manager
   bj_desc_t link_desc;
   logic link_write;
   entry_t link_row;
+  logic entry_wready;
 
   assign link_busy   = link_left_q != '0;
   assign link_last   = (link_left_q & (link_left_q - 1'b1)) == '0;
   assign link_pick   = link_left_q & ~(link_left_q - 1'b1);
-  assign link_fire   = link_busy && alloc_valid;
+  assign link_fire   = link_busy && alloc_valid && entry_wready;
   assign alloc_take  = link_fire;
 
   // A new frame may load while the last copy of the previous one links
-  assign enq_ready_o = init_done_q && (!link_busy || (link_last && alloc_valid));
+  assign enq_ready_o = init_done_q && (!link_busy || (link_last && alloc_valid && entry_wready));
 
   always_comb begin
     link_port = '0;
@@ -236,8 +240,8 @@ module bj_queue_manager
   logic service_valid;
   logic [QueueW-1:0] service_queue;
   logic refill_read;
-  logic fill_q;
-  logic [QueueW-1:0] fill_queue_q;
+  logic [FillLatency-1:0] fill_q;
+  logic [FillLatency-1:0][QueueW-1:0] fill_queue_q;
   entry_t fill_row;
 
   bj_rr_arb #(
@@ -256,35 +260,38 @@ module bj_queue_manager
   assign return_fire  = service_valid && queue_return_valid[service_queue];
   assign return_entry = queue_return_entry[service_queue];
 
+  // Refills in flight, in read order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_q <= 1'b0;
+      fill_q <= '0;
       fill_queue_q <= '0;
     end else begin
-      fill_q <= refill_read;
-      fill_queue_q <= service_queue;
+      fill_q <= {fill_q[FillLatency-2:0], refill_read};
+      fill_queue_q <= {fill_queue_q[FillLatency-2:0], service_queue};
     end
   end
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      queue_fill[q] = fill_q && fill_queue_q == QueueW'(q);
+      queue_fill[q] = fill_q[FillLatency-1] && fill_queue_q[FillLatency-1] == QueueW'(q);
     end
   end
 
-  // Entry rows
-  bj_ram_tp #(
+  // Entry rows, in eight single-port banks
+  bj_ram_banked #(
       .DEPTH(NUM_DESC),
-      .WIDTH(EntryW)
+      .WIDTH(EntryW),
+      .BANKS(EntryBanks)
   ) u_entries (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (link_write),
-      .waddr_i(queue_tail[link_queue]),
-      .wdata_i(link_row),
-      .re_i   (refill_read),
-      .raddr_i(queue_head[service_queue]),
-      .rdata_o(fill_row)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .we_i    (link_write),
+      .waddr_i (queue_tail[link_queue]),
+      .wdata_i (link_row),
+      .wready_o(entry_wready),
+      .re_i    (refill_read),
+      .raddr_i (queue_head[service_queue]),
+      .rdata_o (fill_row)
   );
 
   // Queues
