@@ -86,6 +86,15 @@ express reader while a preemptable read waits, the next read grant is owed to
 the preemptable group. Under load the two read groups therefore alternate.
 Every slot is used when anything is waiting.
 
+A transmit side marks its read urgent (``rd_urgent_i``) while it is close to
+running dry (the rule is in the next section). Inside each read group the
+urgent reads go first, round-robin among themselves. The group's own
+round-robin pointer does not move on those grants, so a read that is passed
+over keeps its place. The owed grant of the preemptable group counts only
+when the preemptable group has an urgent read or the express group has none,
+so an urgent express read is never held back for a preemptable read that is
+not urgent. Urgency never touches the write slots.
+
 That gives these bounds, counted in cycles that a request is held without a
 grant, for every requester of every group aiming at one bank:
 
@@ -108,6 +117,17 @@ grant, for every requester of every group aiming at one bank:
    * - Express read, only express reads waiting
      - 8 cycles
      - 8 others
+   * - Urgent read
+     - 35 cycles
+     - 8 urgent reads of its own group and 9 of the other, one read slot
+       every 2 cycles, plus the phase
+
+A read that is not urgent keeps the 35-cycle bound while no urgent read of
+its group arrives. Urgent reads of its own group can pass it, so its hard
+bound grows by 2 cycles for every urgent read of that group granted at the
+bank while it waits. Because a side is urgent only until it has two rows in
+hand, that is a few reads per frame start and side, and in the storms of the
+unit testbench no read waits more than 15 cycles.
 
 The old scheme gave express 3 slots in 4 and let 30 low requesters share the
 fourth, which bounded them at 119 cycles. A fixed rotation with a slot per
@@ -128,16 +148,32 @@ Transmit read-ahead
 -------------------
 
 A reader keeps two reads in flight (a row gives the address two cells ahead)
-and now buffers eight rows instead of four. Eight rows are 52 cycles of
-25 Gb/s traffic, which covers one 35-cycle wait plus the 4-cycle round trip
-with two rows to spare. At frame start the reader has no lead, and the first
-frame read (cell 2) must be back within about 13 cycles at 25 Gb/s because the
-two staged cells last that long. A single read waiting a few cycles is fine,
-but a staging read that holds the reader's request register when the frame
-starts adds its own wait in front. In aligned storms this makes cell 2 up to
-6 cycles late at 25 Gb/s (``tb_bm_storm``, listed as a known failure). The
-cure is an urgency bit from the transmit side, or a third staged cell, and
-neither is in the buffer manager.
+and buffers eight rows. Eight rows are 52 cycles of 25 Gb/s traffic, which
+covers one 35-cycle wait plus the 4-cycle round trip with two rows to spare,
+so once a frame has its lead it can't run dry.
+
+At frame start the reader has no lead. The two staged cells last about
+13 cycles at 25 Gb/s, and within that time the first frame read (cell 2) must
+be loaded, granted and returned, which leaves about 9 cycles of bank wait.
+Two rules of the transmit side work towards that:
+
+* ``rd_urgent`` is high while a frame is in progress, it still has frame
+  reads to grant, and the rows in the reader's FIFO plus its granted frame
+  reads not yet returned are fewer than two. The flag covers whatever sits in
+  the request register, so a staging read that holds the register at frame
+  start is served early too.
+* No staging read is loaded in the cycle the frame starts, so cell 2 finds the
+  request register free one cycle later.
+
+These shorten the usual frame-start wait to a few cycles, but they don't make
+it hard. Four fast sides that start frames in one cycle with cell 2 in the
+same bank share that bank's read slots with each other, and its write slots
+stay with the writes. In the aligned storms of ``tb_bm_storm`` a cell 2 then
+waits up to 9 cycles and comes back up to 0.9 cycles late, in about one storm
+set in four. A hard guarantee needs staging that covers the 35-cycle bound
+(about six cells at 25 Gb/s), or read slots taken from the writes, which would
+raise the 41-cycle write bound and the MAC receive FIFO with it. We kept the
+write bound.
 
 Other receive waits
 -------------------
@@ -149,6 +185,11 @@ bank with free cells. An empty bank is skipped at one bank per cycle, which
 can add 7, and the fill reaches the FIFO output one cycle later, so the wait
 is at most 27 cycles. This assumes the stream is entitled, otherwise
 ``alloc_dry_o`` is high and the context cuts the frame instead of waiting.
+It also assumes that a bank with free cells exists. ``tb_bm_cell_wait``
+checks the bound on every stream in every phase of the unit testbench and
+fails: in one phase a stream under its reserve waits 28 cycles with
+``alloc_dry_o`` low while every bank free list is empty, so the fill-pool
+margin does not always keep a cell in the banks for it.
 
 Read counts
 -----------
@@ -299,7 +340,12 @@ at 10 Gb/s, and 25 Gb/s with 1 Gb/s) and once with broadcast only.
      - 15
      - 90 octets
 
-The same storms leave cell 2 of four frames late by up to 1.9 cycles at
-25 Gb/s, which this testbench only reports. ``tb_bm_storm`` runs the storms
-alone with another sequence and fails on any late transmit cell. It fails with
-six cells late by up to 5.9 cycles (see the read-ahead section above).
+In the aligned runs the readers also model the two transmit rules of the
+read-ahead section (the urgent flag and no staging read in a start cycle).
+The late transmit cells of these storms are only reported here.
+``tb_bm_storm`` runs four storm sets in a row with new size and side
+sequences and fails on any late transmit cell. With seed 1 it passes, with
+16 runs and no late cell (worst transmit slack 1.1 cycles, read waits up to
+15 cycles, write waits up to 16, receive FIFO peak 117 octets). Seeds 2 and 4
+pass as well. Seed 3 fails with two cells 0.9 cycles late, the frame-start
+limit described above.

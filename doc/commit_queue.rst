@@ -83,7 +83,7 @@ Queue manager
 
 There are 72 queues, one per port and class (queue index ``8 * port +
 class``), all linked lists over one pool of ``NUM_DESC`` entries. An entry row
-(``bj_ram_tp``) holds a descriptor and the index of the next entry. Each
+holds a descriptor and the index of the next entry. Each
 queue (``bj_qm_queue``) keeps its head and tail index, its frame and cell
 counts and its head descriptor in flops.
 
@@ -99,9 +99,37 @@ free count is ``NUM_DESC - 72`` (16,312).
 
 Free entries come from ``bj_qm_free``. Entries never used since reset are
 handed out by a bump pointer starting at 72, and returned entries go through
-a FIFO in a second ``bj_ram_tp``. A four-entry flop FIFO in front keeps one
-entry ready every cycle. Nothing has to be initialized, and ``init_done_o``
-rises in the first cycle after reset.
+a FIFO in a second RAM. A six-entry flop FIFO in front keeps one entry ready
+every cycle across the three-cycle RAM read. Nothing has to be initialized,
+and ``init_done_o`` rises in the first cycle after reset.
+
+Entry and free RAMs
+~~~~~~~~~~~~~~~~~~~
+
+Both RAMs are 16,384 deep and need one read and one write per cycle. Built
+from the 128 x 64 register-file tiles, the entry RAM took 256 tiles on one
+address net, and the free RAM 128. We build both from eight single-port
+banks instead (``bj_ram_banked``), with the bank picked by the low three index
+bits. At full size a bank of the entry RAM is three ``fakeram7_2048x39``
+macros and a bank of the free RAM is one, so an address net drives at most
+three macros, 32 in all instead of 384.
+
+Requests are registered before the banks, and the read always gets its bank.
+A write that meets the read in its bank goes into a small park (four entries
+for the entry RAM, six for the free RAM) and is written in a later cycle when
+its bank is free. A read of a parked entry is answered from the park, so the
+banked RAM behaves like a two-port RAM whose read data comes three cycles
+after the read. The park is drained oldest first, one entry per cycle next to
+the new write.
+
+For the entry RAM, ``wready_o`` drops while the park holds so many writes
+that two more might not fit, and the link waits in that cycle. With random
+entry indices a write meets the read in one cycle in eight at most, and the
+park is usually empty again in the next cycle, so the link rarely waits.
+Without refills (no pops) nothing meets a write, and unicast links every
+cycle. The
+free RAM's pointers step through the banks in order, so a write that loses its
+bank is written in the next cycle and its park never fills (asserted).
 
 Enqueue
 ~~~~~~~
@@ -123,10 +151,11 @@ Every refused copy pulses ``tail_drop_o[p][qclass]`` together with the
 answer.
 
 Accepted copies are linked one per cycle, lowest port first, from a link
-register that holds the frame. ``enq_ready_o`` is low only while that
-register holds more than one copy still to link, so unicast frames are taken
-every cycle and a frame with n copies holds off the next one for n - 1
-cycles.
+register that holds the frame. ``enq_ready_o`` is low while that
+register holds more than one copy still to link, so a frame with n copies
+holds off the next one for n - 1 cycles, and in the rare cycle in which the
+entry RAM's write park is too full to take a link. Unicast frames are
+otherwise taken every cycle.
 
 Head caches and refills
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -136,13 +165,13 @@ straight into the head cache. Otherwise the cache is refilled from the head
 row. One arbiter over all 72 queues grants one service per cycle, and a
 grant does two things: it reads the head row if the queue's cache is empty,
 and it writes the queue's last popped entry into the free FIFO. The row
-arrives one cycle after the read, is placed in the cache, and its ``next``
+arrives three cycles after the read, is placed in the cache, and its ``next``
 becomes the new head.
 
 A pop (``pop_i`` while ``head_valid_o``) clears the cache and parks the
 popped entry in the queue until its next grant. While an entry is parked the
 queue takes no copy straight into its cache, so it never parks more than one.
-A popped head is replaced three cycles later at the earliest. Because of the
+A popped head is replaced five cycles later at the earliest. Because of the
 single read port the whole block refills at most one head per cycle, so a
 full pool drains in about ``NUM_DESC`` cycles.
 

@@ -156,9 +156,12 @@ frame is not counted.
 
 ``tready`` is low only before ``INIT_DONE`` and for short waits: a cell write
 waiting for its bank (at most 41 cycles, which holds ``tready`` low for at
-most 42), a pre-allocated cell (at most 27 cycles) and a place in the
-context's header FIFO. The header wait is bounded for express contexts only,
-and a preemptable context waits while express headers are served (see
+most 42), a pre-allocated cell (at most 27 cycles while the buffer is not
+dry for the context) and a place in the context's header FIFO. An express
+header waits at most 10 cycles for the forwarding pipeline, and a 4-deep
+header FIFO can't fill in that time with frames of 64 octets or more, so an
+express context never waits for a header place. A preemptable context waits
+while express headers are served, and that wait has no bound yet (see
 ``doc/rx_adapter.rst``). A MAC that keeps receiving while ``tready`` is low
 must buffer 42 cycles of its line rate, and a receive FIFO of the following
 size is enough:
@@ -184,7 +187,10 @@ never finds ``tvalid`` low between the first and the last beat of a frame,
 whatever the other ports and sides do. The same holds for the management port
 at one 64-bit beat per cycle. A MAC may take beats faster than its line rate,
 and ``tvalid`` can then drop in the middle of a frame, but never for longer
-than the time the MAC has gained.
+than the time the MAC has gained. Inside the switch, each transmit side
+flags its cell read urgent to the buffer manager while its frame has fewer
+than two cells read ahead, and urgent reads are served first in their bank
+(``doc/buffer_manager.rst``).
 
 Management port
 ---------------

@@ -126,12 +126,17 @@ smallest first.
      -
      -
    * - ``bj_queue_manager``
-     - not finished
-     -
-     -
-     -
-     -
-     -
+     - 132,834
+     - 597
+     - 0
+     - 474
+     - 0
+     - 67
+
+``bj_queue_manager`` was run later than the others, alone on one core
+(``NUM_CORES=1``) on a loaded machine, in 18 minutes. It has the entry and free
+RAMs built from single-port banks (``doc/commit_queue.rst``), 32
+``fakeram7_2048x39`` macros in all (118,522 cells before buffering).
 
 ``bj_rx_adapter`` and ``bj_buffer_manager`` were not rerun. Their figures
 below belong to the RTL before the gate engine and stream filtering were
@@ -180,6 +185,14 @@ paths below the unit top.
      - 51
      - ``g_side[*].u_context``: ``check2_crc_q`` to ``buf_req_q`` and
        ``buf_end_q``. Passes with a quarter of the period to spare.
+   * - ``bj_queue_manager``
+     - 474
+     - 57
+     - ``enq_req_i`` (the descriptor's class and cell count) through the
+       threshold compares and the accept set to ``cells_o`` and
+       ``frames_o`` of a queue. The same input reaches ``free_desc_o``
+       (604) and ``link_left_q`` (698). No register-to-register path and no
+       macro pin is among the ten worst.
    * - ``bj_buffer_manager``
      - 545 (netlist)
      - 23
@@ -236,15 +249,17 @@ only the placed run is reduced.
 What was not run
 ----------------
 
-None of the seven units of this round finished synthesis. We started
+Of the seven units of this round only ``bj_queue_manager`` finished
+synthesis. We started
 ``bj_time_gate`` and ``bj_psfp`` together, each on two cores, and stopped
 both after 45 minutes on a machine loaded about three times over. At that
 point ``bj_psfp`` had mapped its top, ``u_gate`` and ``u_meter`` with ABC
 and had spent 15 minutes in ABC on ``u_sid``, the stream identification
 table of 256 key and mask entries held in flops and compared all at once.
 ``bj_time_gate`` was still in the generic optimization before mapping and
-held 6.8 GB. The other five units (``bj_mgmt``, ``bj_fwd_pipeline``,
-``bj_commit``, ``bj_tx_port`` and ``bj_queue_manager``) were never started.
+held 6.8 GB. Four other units (``bj_mgmt``, ``bj_fwd_pipeline``, ``bj_commit`` and
+``bj_tx_port``) were never started, and ``bj_queue_manager`` was run later on
+its own (see the results above).
 Their figures from the earlier round were dropped because the RTL has
 changed since. There is therefore no measured slack for the gate engine,
 stream filtering or the register bus, and no failing path to report.
@@ -279,7 +294,9 @@ The worst netlist path starts at a head register of queue (8, 1) and ends on
 the read address of the queue manager's entry RAM, one net driving the
 address pins of all 256 ``fakeregfile_128x64`` tiles (48 cells on the path).
 The second is the link descriptor register into the same RAM's write address
-(-2,981 ps, 10 cells). The buffered timing of the whole switch was stopped
+(-2,981 ps, 10 cells). Both RAMs of the queue manager have since been rebuilt
+from single-port banks with registered requests, and the unit alone now
+passes with 474 ps (above). The buffered timing of the whole switch was stopped
 after buffering, before its slack was reported, because it held 8 GB while
 other builds needed the memory. The run was not repeated on the RTL of this
 round.

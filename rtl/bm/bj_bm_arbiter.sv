@@ -1,8 +1,13 @@
 // Slot arbiter of one bank. Every other cycle is a write slot, in which writes
 // and discard ops go first, and the cycles between are read slots, in which
 // reads go first. Among the reads express wins, except that a preemptable read
-// that has just lost a read grant to express takes the next one. Each of the
+// that has just lost a read grant to express takes the next one, as long as
+// it is as urgent as the express read. Each of the
 // three groups is round-robin, so every requester has a fixed wait bound.
+// Inside a read group an urgent read (its side is close to running dry) goes
+// ahead of the others. It has a round-robin of its own, and the group's
+// pointer only moves on the grants it makes itself, so a read that is passed
+// over keeps its place.
 
 `include "bj_assert.svh"
 
@@ -15,7 +20,9 @@ module bj_bm_arbiter #(
     input  logic                 rst_ni,
     input  logic                 write_slot_i,
     input  logic [  NUM_EXP-1:0] exp_req_i,
+    input  logic [  NUM_EXP-1:0] exp_urgent_i,
     input  logic [  NUM_PRE-1:0] pre_req_i,
+    input  logic [  NUM_PRE-1:0] pre_urgent_i,
     input  logic [NUM_WRITE-1:0] write_req_i,
     output logic [  NUM_EXP-1:0] exp_gnt_o,
     output logic [  NUM_PRE-1:0] pre_gnt_o,
@@ -34,8 +41,20 @@ module bj_bm_arbiter #(
   logic exp_wins;
   logic pre_owed_d, pre_owed_q;
 
+  logic [NUM_EXP-1:0] exp_urgent_req;
+  logic [NUM_PRE-1:0] pre_urgent_req;
+  logic exp_urgent_any;
+  logic pre_urgent_any;
   logic [NUM_EXP-1:0] exp_pick;
   logic [NUM_PRE-1:0] pre_pick;
+  logic [NUM_EXP-1:0] exp_rr_pick;
+  logic [NUM_PRE-1:0] pre_rr_pick;
+  logic [NUM_EXP-1:0] exp_urgent_pick;
+  logic [NUM_PRE-1:0] pre_urgent_pick;
+  logic [ExpIdxW-1:0] exp_urgent_idx;
+  logic [PreIdxW-1:0] pre_urgent_idx;
+  logic exp_urgent_valid;
+  logic pre_urgent_valid;
   logic [NUM_WRITE-1:0] write_pick;
   logic [ExpIdxW-1:0] exp_idx;
   logic [PreIdxW-1:0] pre_idx;
@@ -47,10 +66,15 @@ module bj_bm_arbiter #(
   assign exp_any = exp_req_i != '0;
   assign pre_any = pre_req_i != '0;
   assign write_any = write_req_i != '0;
+  assign exp_urgent_req = exp_req_i & exp_urgent_i;
+  assign pre_urgent_req = pre_req_i & pre_urgent_i;
+  assign exp_urgent_any = exp_urgent_req != '0;
+  assign pre_urgent_any = pre_urgent_req != '0;
 
   // Group of this slot
   assign write_wins = write_any && (write_slot_i || !(exp_any || pre_any));
-  assign pre_wins = !write_wins && pre_any && (pre_owed_q || !exp_any);
+  assign pre_wins = !write_wins && pre_any &&
+      (exp_urgent_any ? pre_urgent_any && pre_owed_q : pre_urgent_any || pre_owed_q || !exp_any);
   assign exp_wins = !write_wins && !pre_wins && exp_any;
 
   bj_rr_arb #(
@@ -59,11 +83,25 @@ module bj_bm_arbiter #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (exp_req_i),
-      .take_i (exp_wins),
-      .gnt_o  (exp_pick),
+      .take_i (exp_wins && !exp_urgent_any),
+      .gnt_o  (exp_rr_pick),
       .idx_o  (exp_idx),
       .valid_o(exp_valid)
   );
+
+  bj_rr_arb #(
+      .N(NUM_EXP)
+  ) u_exp_urgent (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (exp_urgent_req),
+      .take_i (exp_wins),
+      .gnt_o  (exp_urgent_pick),
+      .idx_o  (exp_urgent_idx),
+      .valid_o(exp_urgent_valid)
+  );
+
+  assign exp_pick = exp_urgent_any ? exp_urgent_pick : exp_rr_pick;
 
   bj_rr_arb #(
       .N(NUM_PRE)
@@ -71,11 +109,25 @@ module bj_bm_arbiter #(
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (pre_req_i),
-      .take_i (pre_wins),
-      .gnt_o  (pre_pick),
+      .take_i (pre_wins && !pre_urgent_any),
+      .gnt_o  (pre_rr_pick),
       .idx_o  (pre_idx),
       .valid_o(pre_valid)
   );
+
+  bj_rr_arb #(
+      .N(NUM_PRE)
+  ) u_pre_urgent (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (pre_urgent_req),
+      .take_i (pre_wins),
+      .gnt_o  (pre_urgent_pick),
+      .idx_o  (pre_urgent_idx),
+      .valid_o(pre_urgent_valid)
+  );
+
+  assign pre_pick = pre_urgent_any ? pre_urgent_pick : pre_rr_pick;
 
   bj_rr_arb #(
       .N(NUM_WRITE)
@@ -98,7 +150,7 @@ module bj_bm_arbiter #(
     pre_owed_d = pre_owed_q;
     if (pre_wins || !pre_any) begin
       pre_owed_d = 1'b0;
-    end else if (exp_wins && pre_any) begin
+    end else if (exp_wins && (pre_urgent_any || !exp_urgent_any)) begin
       pre_owed_d = 1'b1;
     end
   end
@@ -117,11 +169,17 @@ module bj_bm_arbiter #(
   `BJ_ASSERT(ArbExpOnlyRequested, (exp_gnt_o & ~exp_req_i) == '0)
   `BJ_ASSERT(ArbPreOnlyRequested, (pre_gnt_o & ~pre_req_i) == '0)
   `BJ_ASSERT(ArbWriteOnlyRequested, (write_gnt_o & ~write_req_i) == '0)
-  `BJ_ASSERT(ArbExpPickIdx, exp_valid |-> exp_pick[exp_idx] && exp_any)
-  `BJ_ASSERT(ArbPrePickIdx, pre_valid |-> pre_pick[pre_idx] && pre_any)
+  `BJ_ASSERT(ArbExpPickIdx, exp_valid |-> exp_rr_pick[exp_idx] && exp_any)
+  `BJ_ASSERT(ArbPrePickIdx, pre_valid |-> pre_rr_pick[pre_idx] && pre_any)
+  `BJ_ASSERT(ArbExpUrgentIdx, exp_urgent_valid |-> exp_urgent_pick[exp_urgent_idx])
+  `BJ_ASSERT(ArbPreUrgentIdx, pre_urgent_valid |-> pre_urgent_pick[pre_urgent_idx])
+  `BJ_ASSERT(ArbExpUrgentFirst, exp_urgent_any && exp_wins |-> (exp_gnt_o & exp_urgent_i) != '0)
+  `BJ_ASSERT(ArbPreUrgentFirst, pre_urgent_any && pre_wins |-> (pre_gnt_o & pre_urgent_i) != '0)
   `BJ_ASSERT(ArbWritePickIdx, write_valid |-> write_pick[write_idx] && write_any)
   `BJ_ASSERT(ArbWriteSlotKept, write_slot_i && write_any |-> write_gnt_o != '0)
   `BJ_ASSERT(ArbReadSlotKept, !write_slot_i && (exp_any || pre_any) |-> write_gnt_o == '0)
-  `BJ_ASSERT(ArbOwedServed, pre_owed_q && pre_any && !write_wins |-> pre_gnt_o != '0)
+  `BJ_ASSERT(ArbOwedServed,
+             pre_owed_q && pre_any && !write_wins && (pre_urgent_any || !exp_urgent_any)
+             |-> pre_gnt_o != '0)
 
 endmodule

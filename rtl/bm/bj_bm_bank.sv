@@ -22,6 +22,7 @@ module bj_bm_bank
     output logic         [NUM_STREAMS-1:0]                  wr_gnt_o,
     input  logic         [NUM_STREAMS-1:0]                  rd_valid_i,
     input  bj_rd_req_t   [NUM_STREAMS-1:0]                  rd_req_i,
+    input  logic         [NUM_STREAMS-1:0]                  rd_urgent_i,
     input  logic         [NUM_STREAMS-1:0][NUM_STREAMS-1:0] rd_same_i,
     output logic         [NUM_STREAMS-1:0]                  rd_gnt_o,
     input  logic         [  NUM_LANES-1:0]                  disc_valid_i,
@@ -59,8 +60,8 @@ module bj_bm_bank
     OP_DISC  = 2'd3
   } op_e;
 
-  logic [NumSideStreams-1:0] exp_req, exp_gnt;
-  logic [NumSideStreams-1:0] pre_req, pre_gnt;
+  logic [NumSideStreams-1:0] exp_req, exp_urgent, exp_gnt;
+  logic [NumSideStreams-1:0] pre_req, pre_urgent, pre_gnt;
   logic [NumWrite-1:0] write_req, write_gnt;
   logic write_slot_q;
   logic [NUM_STREAMS-1:0] rd_pick;
@@ -97,6 +98,8 @@ module bj_bm_bank
     pre_req   = '0;
     write_req = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (s % 2 == SIDE_EXP) exp_urgent[s/2] = rd_urgent_i[s];
+      else pre_urgent[s/2] = rd_urgent_i[s];
       if (rd_valid_i[s] && 32'(rd_req_i[s].addr[BANK_W-1:0]) == BANK) begin
         if (s % 2 == SIDE_EXP) exp_req[s/2] = 1'b1;
         else pre_req[s/2] = 1'b1;
@@ -131,7 +134,9 @@ module bj_bm_bank
       .rst_ni      (rst_ni),
       .write_slot_i(write_slot_q),
       .exp_req_i   (exp_req),
+      .exp_urgent_i(exp_urgent),
       .pre_req_i   (pre_req),
+      .pre_urgent_i(pre_urgent),
       .write_req_i (write_req),
       .exp_gnt_o   (exp_gnt),
       .pre_gnt_o   (pre_gnt),

@@ -27,6 +27,7 @@ module bj_buffer_manager
     input  logic         [NUM_STREAMS-1:0]                                  rd_valid_i,
     output logic         [NUM_STREAMS-1:0]                                  rd_ready_o,
     input  bj_rd_req_t   [NUM_STREAMS-1:0]                                  rd_req_i,
+    input  logic         [NUM_STREAMS-1:0]                                  rd_urgent_i,
     output logic         [NUM_STREAMS-1:0]                                  rd_rsp_valid_o,
     output bj_cell_row_t [NUM_STREAMS-1:0]                                  rd_rsp_row_o,
     // Frame discards from commit
@@ -115,6 +116,7 @@ module bj_buffer_manager
         .wr_gnt_o       (bank_wr_gnt[b]),
         .rd_valid_i     (rd_valid_i),
         .rd_req_i       (rd_req_i),
+        .rd_urgent_i    (rd_urgent_i),
         .rd_same_i      (rd_same),
         .rd_gnt_o       (bank_rd_gnt[b]),
         .disc_valid_i   (disc_op_valid),

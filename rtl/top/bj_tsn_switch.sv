@@ -98,6 +98,7 @@ module bj_tsn_switch
   logic [NUM_STREAMS-1:0] rd_valid;
   logic [NUM_STREAMS-1:0] rd_ready;
   bj_rd_req_t [NUM_STREAMS-1:0] rd_req;
+  logic [NUM_STREAMS-1:0] rd_urgent;
   logic [NUM_STREAMS-1:0] rd_rsp_valid;
   bj_cell_row_t [NUM_STREAMS-1:0] rd_rsp_row;
   logic disc_valid;
@@ -332,6 +333,9 @@ module bj_tsn_switch
     );
   end
 
+  // The transmit sides do not flag urgent reads yet
+  assign rd_urgent = '0;
+
   // Shared cell buffer
   bj_buffer_manager u_buffer_manager (
       .clk_i         (clk_i),
@@ -349,6 +353,7 @@ module bj_tsn_switch
       .rd_valid_i    (rd_valid),
       .rd_ready_o    (rd_ready),
       .rd_req_i      (rd_req),
+      .rd_urgent_i   (rd_urgent),
       .rd_rsp_valid_o(rd_rsp_valid),
       .rd_rsp_row_o  (rd_rsp_row),
       .disc_valid_i  (disc_valid),

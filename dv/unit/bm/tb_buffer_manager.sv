@@ -2,12 +2,14 @@
 
 module tb_buffer_manager #(
     parameter bit STORM_ONLY = 1'b0,
+    parameter bit CELL_WAIT_CHECK = 1'b0,
     parameter string NAME = "tb_buffer_manager"
 );
   import bj_pkg::*;
 
   localparam int ReadWaitMax = 35;
   localparam int WriteWaitMax = 41;
+  localparam int CellWaitMax = 27;
   localparam longint CycleLimit = 3_000_000;
   localparam int DrainLimit = 200_000;
   localparam int OwnerFree = -1;
@@ -42,6 +44,7 @@ module tb_buffer_manager #(
   logic [NUM_STREAMS-1:0] rd_valid;
   logic [NUM_STREAMS-1:0] rd_ready_o;
   bj_rd_req_t [NUM_STREAMS-1:0] rd_req;
+  logic [NUM_STREAMS-1:0] rd_urgent;
   logic [NUM_STREAMS-1:0] rd_rsp_valid_o;
   bj_cell_row_t [NUM_STREAMS-1:0] rd_rsp_row_o;
   logic disc_valid;
@@ -67,6 +70,7 @@ module tb_buffer_manager #(
       .rd_valid_i    (rd_valid),
       .rd_ready_o    (rd_ready_o),
       .rd_req_i      (rd_req),
+      .rd_urgent_i   (rd_urgent),
       .rd_rsp_valid_o(rd_rsp_valid_o),
       .rd_rsp_row_o  (rd_rsp_row_o),
       .disc_valid_i  (disc_valid),
@@ -226,6 +230,7 @@ module tb_buffer_manager #(
     disc_q.delete();
     wr_valid = '0;
     rd_valid = '0;
+    rd_urgent = '0;
     disc_valid = 1'b0;
     alloc_ready = '0;
     wr_req = '0;
@@ -267,6 +272,7 @@ module tb_buffer_manager #(
     logic [NUM_STREAMS-1:0] wr_valid_n = wr_valid;
     logic [NUM_STREAMS-1:0] rd_valid_n = rd_valid;
     logic [NUM_STREAMS-1:0] alloc_ready_n;
+    logic [NUM_STREAMS-1:0] rd_urgent_n = '0;
     bj_wr_req_t [NUM_STREAMS-1:0] wr_req_n = wr_req;
     bj_rd_req_t [NUM_STREAMS-1:0] rd_req_n = rd_req;
     logic disc_valid_n = disc_valid;
@@ -455,6 +461,7 @@ module tb_buffer_manager #(
     wr_req <= wr_req_n;
     rd_valid <= rd_valid_n;
     rd_req <= rd_req_n;
+    rd_urgent <= rd_urgent_n;
     disc_valid <= disc_valid_n;
     disc_req <= disc_req_n;
     alloc_ready <= alloc_ready_n;
@@ -464,6 +471,26 @@ module tb_buffer_manager #(
     if (rst_ni) begin
       if (align_on) align_step();
       else step();
+    end
+  end
+
+  // Wait of a context for its pre-allocated cell while the pool is not dry,
+  // checked against its bound in tb_bm_cell_wait and reported here
+  int cell_wait[NUM_STREAMS];
+  int worst_cell_wait = 0;
+
+  always @(posedge clk_i) begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (!rst_ni || !alloc_ready[s] || alloc_valid_o[s] || alloc_dry_o[s]) begin
+        cell_wait[s] = 0;
+      end else begin
+        cell_wait[s]++;
+        if (cell_wait[s] > worst_cell_wait) worst_cell_wait = cell_wait[s];
+        if (CELL_WAIT_CHECK && cell_wait[s] > CellWaitMax) begin
+          for (int b = 0; b < NUM_BANKS; b++) $display("bank %0d free %0d", b, u_dut.bank_free_count[b]);
+          fail($sformatf("stream %0d: cell waited %0d", s, cell_wait[s]));
+        end
+      end
     end
   end
 
@@ -624,6 +651,7 @@ module tb_buffer_manager #(
   localparam int OfferLead = 4;
   localparam int WireGap = 20;
   localparam int PoolCap = 4;
+  localparam int UrgentLead = 2;
 
   typedef enum int {
     BUF_IDLE,
@@ -1007,11 +1035,22 @@ module tb_buffer_manager #(
     return f.cells.size();
   endfunction
 
+  // A side flags its read urgent while its frame has reads to go and fewer
+  // than UrgentLead rows in its FIFO or on their way back
+  function automatic bit side_urgent(int r);
+    int flying = 0;
+    if (cur[r] == null) return 1'b0;
+    foreach (aflight[r][i]) if (!aflight[r][i].stage) flying++;
+    if (arrived[r].size() + flying >= cells_of(cur[r]) - 2) return 1'b0;
+    return fifo_rows[r] + flying < UrgentLead;
+  endfunction
+
   // One transmit side: staging reads, then frame reads two ahead at line rate
   task automatic side_step(int r, ref logic [NUM_STREAMS-1:0] rd_valid_n,
                            ref bj_rd_req_t [NUM_STREAMS-1:0] rd_req_n);
     int p = r / NUM_SIDES;
     real now = real'(cycle);
+    bit starting;
 
     // Rows leave the FIFO when the fetcher starts the cell before them
     if (cur[r] != null) begin
@@ -1035,6 +1074,7 @@ module tb_buffer_manager #(
     end
 
     // Next frame once its first cells are staged
+    starting = 1'b0;
     if (cur[r] == null && ajobs[r].size() != 0 && now >= next_start[r] &&
         stg_done[r][0] == (cells_of(ajobs[r][0]) < 2 ? cells_of(ajobs[r][0]) : 2)) begin
       cur[r] = ajobs[r].pop_front();
@@ -1042,6 +1082,7 @@ module tb_buffer_manager #(
       void'(stg_done[r].pop_front());
       job_base[r]++;
       cur_start[r] = now;
+      starting = 1'b1;
       arrived[r].delete();
       popped[r] = 0;
       fifo_rows[r] = 0;
@@ -1063,7 +1104,9 @@ module tb_buffer_manager #(
         areq[r] = '{due: 0, addr: cur[r].cells[k], stage: 1'b0, job: 0, idx: k};
         rd_valid_n[r] = 1'b1;
         rpend[r]++;
-      end else if (rstage_pend[r] < PendMax) begin
+      end else if (rstage_pend[r] < PendMax && !starting) begin
+        // No staging read in the cycle a frame starts, so the slot is free
+        // for the frame's first read one cycle later
         for (int j = 0; j < StageAhead && j < ajobs[r].size() && !rd_valid_n[r]; j++) begin
           int want = cells_of(ajobs[r][j]) < 2 ? cells_of(ajobs[r][j]) : 2;
           if (stg_issued[r][j] < want) begin
@@ -1207,6 +1250,7 @@ module tb_buffer_manager #(
     logic [NUM_STREAMS-1:0] wr_valid_n = wr_valid;
     logic [NUM_STREAMS-1:0] rd_valid_n = rd_valid;
     logic [NUM_STREAMS-1:0] alloc_ready_n;
+    logic [NUM_STREAMS-1:0] rd_urgent_n;
     bj_wr_req_t [NUM_STREAMS-1:0] wr_req_n = wr_req;
     bj_rd_req_t [NUM_STREAMS-1:0] rd_req_n = rd_req;
     logic disc_valid_n = disc_valid;
@@ -1221,6 +1265,7 @@ module tb_buffer_manager #(
       context_step(s, wr_valid_n, wr_req_n);
     end
     for (int r = 0; r < NUM_STREAMS; r++) side_step(r, rd_valid_n, rd_req_n);
+    for (int r = 0; r < NUM_STREAMS; r++) rd_urgent_n[r] = side_urgent(r);
 
     if (!disc_valid_n && disc_q.size() != 0) begin
       bm_frame f = disc_q[0];
@@ -1237,6 +1282,7 @@ module tb_buffer_manager #(
     wr_req <= wr_req_n;
     rd_valid <= rd_valid_n;
     rd_req <= rd_req_n;
+    rd_urgent <= rd_urgent_n;
     disc_valid <= disc_valid_n;
     disc_req <= disc_req_n;
     alloc_ready <= alloc_ready_n;
@@ -1312,7 +1358,6 @@ module tb_buffer_manager #(
     burst_len = 200;
     set_speeds(SPEED_25G, SPEED_10G);
     align_run("broadcast", 30_000);
-    if (STORM_ONLY && late_total != 0) fail($sformatf("transmit side ran dry %0d times", late_total));
   endtask
 
   initial begin
@@ -1351,7 +1396,10 @@ module tb_buffer_manager #(
     run(40);
     check_empty("after reset");
     if (STORM_ONLY) begin
-      storms();
+      // Four storm sets, each with new size and side sequences
+      for (int k = 0; k < 4; k++) storms();
+      $display("%s: longest wait for a pre-allocated cell %0d", NAME, worst_cell_wait);
+      if (late_total != 0) fail($sformatf("transmit side ran dry %0d times", late_total));
       $display("PASS %s: %0d checks", NAME, n_checks);
       $finish;
     end
@@ -1494,6 +1542,7 @@ module tb_buffer_manager #(
              n_reads, n_discards, n_trunc);
     $display("%s: %0d admission drops, %0d back-to-back reads, waits %0d/%0d/%0d", NAME,
              n_adm_drops, n_back_to_back, max_read_wait[0], max_read_wait[1], max_write_wait);
+    $display("%s: longest wait for a pre-allocated cell %0d", NAME, worst_cell_wait);
     $display("PASS %s: %0d checks", NAME, n_checks);
     $finish;
   end

@@ -1,0 +1,4 @@
+-f rtl/common/bj_common.f
+-f rtl/bm/bj_bm.f
+dv/unit/bm/tb_buffer_manager.sv
+dv/unit/bm/tb_bm_cell_wait.sv

@@ -122,10 +122,11 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
   reason there. They stay in the suite.
 - `tb_bm_storm`: at 25 Gb/s in aligned storms the first frame read of a side
-  can be up to 6 cycles late when a staging read holds the side's read slot at
-  frame start, so the transmit guarantee of `doc/interface.rst` is not met at
-  frame start. A third staged cell or an urgency signal from the transmit side
-  is the planned fix.
+  can still come back up to 0.9 cycles late at frame start, so the transmit
+  guarantee of `doc/interface.rst` is not met there. The buffer manager serves
+  urgent reads first (`rd_urgent_i`), but the transmit sides do not drive the
+  flag yet (it is tied low in `bj_tsn_switch`), and a hard frame-start bound
+  needs deeper staging (`doc/buffer_manager.rst`, transmit read-ahead).
 - The receive header FIFO wait has a hard bound for express contexts only.
 - Stream gate lists are kept in flops (about 151,000) rather than in RAM
   banks, and `bj_gate_list.sv` is at the size where it should be split.
@@ -145,9 +146,6 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - Time to close can read low during a stretched last cycle (cycle time
   extension), and an entry shorter than about 12 cycles after truncation
   delays the next change.
-- The queue manager's entry RAM is still 256 tiles of `fakeregfile_128x64`.
-  In the whole-switch synthesis of the RTL before this round, its read address
-  net failed by 6.9 ns before buffering (`doc/timing.rst`).
 - Timing of the current RTL is not measured: the unit synthesis runs of the
   new and changed units did not finish, and no unit meets a figure until they
   do. The buffer manager's read and write ready signals are combinational from
