@@ -138,9 +138,12 @@ smallest first.
 RAMs built from single-port banks (``doc/commit_queue.rst``), 32
 ``fakeram7_2048x39`` macros in all (118,522 cells before buffering).
 
-``bj_rx_adapter`` and ``bj_buffer_manager`` were not rerun. Their figures
-below belong to the RTL before the gate engine and stream filtering were
-added, and the whole switch is timed separately with ``make synth``.
+``bj_rx_adapter`` was not rerun. ``bj_buffer_manager`` with the urgent-read
+arbiter was started after the queue manager, alone on one core, and was still
+in ABC (mapping the bank arbiters) after 50 minutes with the machine loaded
+about four times over, when the run was stopped. The figures below therefore
+belong to the RTL before the gate engine and stream filtering were added,
+and the whole switch is timed separately with ``make synth``.
 
 .. list-table::
    :header-rows: 1

@@ -102,8 +102,9 @@ The throughput window is 200,000 cycles after warm-up, with every egress
 behind a standing queue so that store-and-forward latency does not show as
 idle wire (`doc/verification.rst`).
 
-Timing after synthesis is in `doc/timing.rst`. The unit runs of the new and
-changed units did not finish, so no figure of the current RTL is given there.
+Timing after synthesis is in `doc/timing.rst`. Of the current RTL only the
+queue manager has a figure there (474 ps of slack after buffering). The other
+unit runs did not finish.
 
 ## Layout
 
@@ -128,6 +129,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   flag yet (it is tied low in `bj_tsn_switch`), and a hard frame-start bound
   needs deeper staging (`doc/buffer_manager.rst`, transmit read-ahead).
 - The receive header FIFO wait has a hard bound for express contexts only.
+- The wait for a pre-allocated cell can pass its stated 27 cycles when every
+  bank free list is empty while the context is still entitled
+  (`tb_bm_cell_wait`).
 - Stream gate lists are kept in flops (about 151,000) rather than in RAM
   banks, and `bj_gate_list.sv` is at the size where it should be split.
 - VLAN and multicast table reads by software pause header lookups for a few
@@ -146,9 +150,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - Time to close can read low during a stretched last cycle (cycle time
   extension), and an entry shorter than about 12 cycles after truncation
   delays the next change.
-- Timing of the current RTL is not measured: the unit synthesis runs of the
-  new and changed units did not finish, and no unit meets a figure until they
-  do. The buffer manager's read and write ready signals are combinational from
+- Timing of the current RTL is measured for the queue manager only: the other
+  unit synthesis runs did not finish, and no other unit meets a figure until
+  they do. The buffer manager's read and write ready signals are combinational from
   the requests across units. Nothing has been placed and routed at full size.
 - The planted faults of the gate engine, the transmit additions and the
   statistics RAMs are not drawn yet. CI takes longer than its half-hour aim
