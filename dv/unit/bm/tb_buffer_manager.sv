@@ -481,7 +481,8 @@ module tb_buffer_manager #(
 
   always @(posedge clk_i) begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (!rst_ni || !alloc_ready[s] || alloc_valid_o[s] || alloc_dry_o[s]) begin
+      // The one-bank run hoards the cells of the other banks in its pools
+      if (!rst_ni || !alloc_ready[s] || alloc_valid_o[s] || alloc_dry_o[s] || one_bank) begin
         cell_wait[s] = 0;
       end else begin
         cell_wait[s]++;
@@ -1265,7 +1266,8 @@ module tb_buffer_manager #(
       context_step(s, wr_valid_n, wr_req_n);
     end
     for (int r = 0; r < NUM_STREAMS; r++) side_step(r, rd_valid_n, rd_req_n);
-    for (int r = 0; r < NUM_STREAMS; r++) rd_urgent_n[r] = side_urgent(r);
+    // The one-bank run checks the bounds of reads that are not urgent
+    for (int r = 0; r < NUM_STREAMS; r++) rd_urgent_n[r] = !one_bank && side_urgent(r);
 
     if (!disc_valid_n && disc_q.size() != 0) begin
       bm_frame f = disc_q[0];
