@@ -187,10 +187,11 @@ is at most 27 cycles. This assumes the stream is entitled, otherwise
 ``alloc_dry_o`` is high and the context cuts the frame instead of waiting.
 It also assumes that a bank with free cells exists. ``tb_bm_cell_wait``
 checks the bound on every stream in every phase of the unit testbench except
-the one-bank run. That run pops every cell it can get and keeps the cells of
-the other banks in its pools, and in it a stream waited 28 cycles with
-``alloc_dry_o`` low while every bank free list was empty. Why the dry flag
-stayed low there is not traced yet.
+the one-bank run, which keeps the cells of the other banks in its pools. It
+fails: with seed 1 a stream waits 28 cycles with ``alloc_dry_o`` low while
+every bank free list is empty, and ``tb_buffer_manager`` reports waits of up
+to 102 cycles over all its phases. Why the dry flag stays low then is not
+traced yet, so the 27-cycle bound is not met.
 
 Read counts
 -----------

@@ -129,9 +129,10 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   flag yet (it is tied low in `bj_tsn_switch`), and a hard frame-start bound
   needs deeper staging (`doc/buffer_manager.rst`, transmit read-ahead).
 - The receive header FIFO wait has a hard bound for express contexts only.
-- The wait for a pre-allocated cell passed its stated 27 cycles (28) in the
-  one-bank run of the buffer manager testbench, with every bank free list
-  empty and `alloc_dry_o` low. The cause is not traced (`tb_bm_cell_wait`).
+- The wait for a pre-allocated cell passes its stated 27 cycles in the buffer
+  manager testbench (28 at the first failure, up to 102 over all phases),
+  with every bank free list empty and `alloc_dry_o` low. The cause is not
+  traced (`tb_bm_cell_wait`).
 - Stream gate lists are kept in flops (about 151,000) rather than in RAM
   banks, and `bj_gate_list.sv` is at the size where it should be split.
 - VLAN and multicast table reads by software pause header lookups for a few
