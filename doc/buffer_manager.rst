@@ -338,13 +338,14 @@ at 10 Gb/s, and 25 Gb/s with 1 Gb/s) and once with broadcast only.
      - 41
      - not modeled
    * - Storms, all mixes
-     - 14
-     - 15
-     - 90 octets
+     - 11
+     - 17
+     - 92 octets
 
 In the aligned runs the readers also model the two transmit rules of the
 read-ahead section (the urgent flag and no staging read in a start cycle).
-The late transmit cells of these storms are only reported here.
+The late transmit cells of these storms are only reported here (one cell
+2, 0.9 cycles late, with seed 1).
 ``tb_bm_storm`` runs four storm sets in a row with new size and side
 sequences and fails on any late transmit cell. With seed 1 it passes, with
 16 runs and no late cell (worst transmit slack 1.1 cycles, read waits up to
