@@ -139,11 +139,15 @@ RAMs built from single-port banks (``doc/commit_queue.rst``), 32
 ``fakeram7_2048x39`` macros in all (118,522 cells before buffering).
 
 ``bj_rx_adapter`` was not rerun. ``bj_buffer_manager`` with the urgent-read
-arbiter was started after the queue manager, alone on one core, and was still
-in ABC (mapping the bank arbiters) after 50 minutes with the machine loaded
-about four times over, when the run was stopped. The figures below therefore
-belong to the RTL before the gate engine and stream filtering were added,
-and the whole switch is timed separately with ``make synth``.
+arbiter was run after the queue manager, alone on one core, and took 60
+minutes to the netlist on a loaded machine: 440,230 cells, WNS -3 and TNS -7
+on the netlist, hold 48. Its buffered timing had not finished when the run
+was stopped. The worst netlist path (28 cells) runs in bank 1 from the read
+count stage's row register through the count forwarding compare and the free
+push to the free list's write pointer. Ports to ``rd_ready_o`` show 458. The
+buffer manager row below is the older run, before the gate engine and stream
+filtering were added, and the whole switch is timed separately with
+``make synth``.
 
 .. list-table::
    :header-rows: 1
