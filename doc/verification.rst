@@ -648,9 +648,12 @@ error fails the target.
    * - ``bank_arbiter``
      - ``bj_bm_arbiter``, full size (9 express, 9 preemptable, 21 write and
        discard requesters)
-     - With requests held until granted and slots alternating from either
-       phase, no read waits more than 35 cycles and no write or discard op
-       more than 41, the bounds of ``doc/buffer_manager.rst``.
+     - With requests held until granted, slots alternating from either phase
+       and the urgent flags free, no write or discard op waits more than 41
+       cycles, and no read more than 35 while it stays urgent or while no
+       read is urgent, the bounds of ``doc/buffer_manager.rst``. A read that
+       is not urgent while others are has no bound, and the proof states
+       none.
    * - ``free_list``
      - ``bj_bm_free_list`` with ``BJ_FORMAL`` (4 rows a bank, 32 cells)
      - A row handed out is never owned already, the free count equals the
