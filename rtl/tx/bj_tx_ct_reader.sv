@@ -1,5 +1,6 @@
 // Cut-through reader of a network port's express side. From the claim on it
-// registers the ingress context's progress record every cycle and, once the
+// registers the ingress context's counters every cycle, with the two ring
+// slots it may read next, and, once the
 // frame is selected, collects its beats in order from the ring or from rows
 // read back from the banks, whichever has them first. Every cell of the frame
 // is read once after its write has completed, which also frees it. Beats go
@@ -96,7 +97,16 @@ module bj_tx_ct_reader
   logic [TAG_W-1:0] tag_q;
   logic [LEN_W-1:0] max_sdu_q;
   record_t snap_q;
-  bj_ct_beat_t [CT_RING_BEATS-1:0] ring_q;
+  bj_ct_beat_t fill_slot_q;
+  bj_ct_beat_t fill_next_slot_q;
+  logic fill_moved_q;
+  bj_cell_t learn_slot_q;
+  bj_cell_t learn_next_slot_q;
+  logic learn_moved_q;
+  bj_ct_beat_t fill_slot;
+  bj_cell_t learn_slot_addr;
+  logic [BEAT_IDX_W-1:0] fill_base;
+  logic [FRAME_CELLS_W-1:0] learn_base;
   logic snap_valid_q;
   logic lost_q;
   logic done_q;
@@ -128,6 +138,7 @@ module bj_tx_ct_reader
   logic [BeatCountW-1:0] bq_count_q;
 
   logic [PORT_W-1:0] snap_sel;
+  bj_ct_prog_t snap_in;
   logic match;
   logic done_now;
   logic [BEAT_IDX_W-1:0] total_now;
@@ -137,7 +148,6 @@ module bj_tx_ct_reader
 
   logic [FRAME_CELLS_W-1:0] learn_q;
   logic learn_stop_q;
-  logic [CT_RING_W-1:0] learn_slot;
   logic [BEAT_IDX_W-1:0] learn_beat;
   logic learn_seen;
   logic learn_passed;
@@ -203,21 +213,44 @@ module bj_tx_ct_reader
       snap_q       <= '0;
       snap_valid_q <= 1'b0;
     end else begin
-      snap_q.active  <= prog_i[snap_sel].active;
-      snap_q.tag     <= prog_i[snap_sel].tag;
-      snap_q.beats   <= prog_i[snap_sel].beats;
-      snap_q.cells   <= prog_i[snap_sel].cells;
-      snap_q.done    <= prog_i[snap_sel].done;
-      snap_q.err     <= prog_i[snap_sel].err;
-      snap_q.settled <= prog_i[snap_sel].settled;
+      snap_q.active  <= snap_in.active;
+      snap_q.tag     <= snap_in.tag;
+      snap_q.beats   <= snap_in.beats;
+      snap_q.cells   <= snap_in.cells;
+      snap_q.done    <= snap_in.done;
+      snap_q.err     <= snap_in.err;
+      snap_q.settled <= snap_in.settled;
       snap_valid_q   <= claim_i.valid || (track_q && !finish);
+    end
+  end
+
+  // Ring slots for this cycle's fill and learn positions and the ones after,
+  // picked next cycle by whether the position moved. Taking both keeps the
+  // push decision out of the slot mux.
+  assign snap_in = prog_i[snap_sel];
+  assign fill_base = claim_i.valid ? '0 : fill_q;
+  assign learn_base = claim_i.valid ? FRAME_CELLS_W'(1) : learn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_moved_q  <= 1'b0;
+      learn_moved_q <= 1'b0;
+    end else begin
+      fill_moved_q  <= !claim_i.valid && push;
+      learn_moved_q <= !claim_i.valid && learn_push;
     end
   end
 
   // Ring data needs no reset, beats qualifies it
   always_ff @(posedge clk_i) begin
-    ring_q <= prog_i[snap_sel].ring;
+    fill_slot_q       <= snap_in.ring[CT_RING_W'(fill_base)];
+    fill_next_slot_q  <= snap_in.ring[CT_RING_W'(fill_base + 1'b1)];
+    learn_slot_q      <= snap_in.ring[CT_RING_W'({learn_base, 2'b00})].addr;
+    learn_next_slot_q <= snap_in.ring[CT_RING_W'({learn_base + 1'b1, 2'b00})].addr;
   end
+
+  assign fill_slot = fill_moved_q ? fill_next_slot_q : fill_slot_q;
+  assign learn_slot_addr = learn_moved_q ? learn_next_slot_q : learn_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -274,7 +307,6 @@ module bj_tx_ct_reader
   // shows them, and once one is missed from the rows, next1 to catch up and
   // then next2 one cycle later, so that two reads can be in flight
   assign learn_beat = BEAT_IDX_W'({learn_q, 2'b00});
-  assign learn_slot = CT_RING_W'(learn_beat);
   assign learn_seen = match && snap_q.beats > learn_beat
       && 32'(snap_q.beats) <= 32'(learn_beat) + CT_RING_BEATS;
   assign learn_passed = !match || 32'(snap_q.beats) > 32'(learn_beat) + CT_RING_BEATS;
@@ -282,7 +314,7 @@ module bj_tx_ct_reader
   assign row_next1 = rd_rsp_valid_i && !rd_rsp_row_i.last && rsp_index_q + 1'b1 == learn_q;
   assign hint_push = hint_valid_q && hint_index_q == learn_q;
   assign learn_push = (ring_push || row_next1 || hint_push) && learn_ready;
-  assign learn_in = ring_push ? ring_q[learn_slot].addr
+  assign learn_in = ring_push ? learn_slot_addr
       : row_next1 ? rd_rsp_row_i.next1 : hint_addr_q;
   assign learn_pop = started_q && !addr_ok_q && learn_valid && !start_i;
 
@@ -436,7 +468,7 @@ module bj_tx_ct_reader
   assign ring_ok = in_ring && (snap_q.beats > fill_q + 1'b1 || done_now);
 
   always_comb begin
-    ring_beat = ring_q[CT_RING_W'(fill_q)].beat;
+    ring_beat = fill_slot.beat;
     if (!ring_last) ring_beat.keep = '1;
     ring_beat.last = ring_last;
     ring_beat.err  = ring_last && err_now;
@@ -512,7 +544,7 @@ module bj_tx_ct_reader
   always_comb begin
     ring_next_octets = '0;
     for (int i = 0; i < KEEP_W; i++) begin
-      ring_next_octets += CountOctetW'(ring_q[CT_RING_W'(fill_q)].beat.keep[i]);
+      ring_next_octets += CountOctetW'(fill_slot.beat.keep[i]);
     end
   end
 
@@ -526,7 +558,7 @@ module bj_tx_ct_reader
   end
   assign beat_first_o = bq_q[0].first;
   assign beat_peek_o = bq_count_q >= BeatCountW'(2) ? bq_q[1].beat.data[31:0]
-      : ring_q[CT_RING_W'(fill_q)].beat.data[31:0];
+      : fill_slot.beat.data[31:0];
 
   // Done once the beats are out and every cell is read
   assign finish = started_q && fill_end_q && bq_count_q == '0 && issue_q == cells_total_q
@@ -540,7 +572,7 @@ module bj_tx_ct_reader
                         start_desc_i.tag, start_desc_i.qclass, start_desc_i.edit, start_desc_i.vid,
                         start_desc_i.pcp, start_desc_i.reason, start_desc_i.cut,
                         start_desc_i.ts_req, start_desc_i.ts_tag, row_in_ready,
-                        learn_count, ring_q};
+                        learn_count, fill_slot.addr};
 
   `BJ_ASSERT(CtClaimIdle, claim_i.valid |-> !track_q)
   `BJ_ASSERT(CtStartClaimed, start_i |-> track_q && !started_q)
