@@ -2,7 +2,10 @@
 // check runs three cycles ahead of selection, so it sees the time to close of
 // three cycles before and the sent length of the current front entry. After a
 // class's front entry changes, its results are held invalid until the new
-// entry has gone through all three stages.
+// entry has gone through all three stages. A cut-through entry (length 0)
+// always counts the longest frame, so its check runs in a lane of its own
+// that never goes stale and the entry can start the cycle it reaches the
+// front.
 
 `include "bj_assert.svh"
 
@@ -47,6 +50,22 @@ module bj_tx_lag
   logic [NUM_CLASSES-1:0] fit_q;
   logic [NUM_CLASSES-1:0][CostMulW-1:0] cost_q;
   logic [NUM_CLASSES-1:0][Stages-1:0] stale_q;
+  logic [NUM_CLASSES-1:0] fit_max_q;
+  logic [WireW-1:0] max_wire_q;
+  logic [NUM_CLASSES-1:0] fresh_front;
+
+  // Longest frame on the wire, scaled as in stage 2, and its cost
+  localparam int MaxWire = MAX_FRAME_OCTETS + WireOctets;
+  localparam logic [CostMulW-1:0] MaxCostMul = CostMulW'(MaxWire * 625);
+
+  function automatic logic [WireW-1:0] max_wire_scaled(input bj_speed_e speed);
+    case (speed)
+      SPEED_1G:  return WireW'(MaxWire * 8);
+      SPEED_2G5: return WireW'(MaxWire * 16);
+      SPEED_10G: return WireW'(MaxWire * 4);
+      default:   return WireW'(MaxWire * 8);
+    endcase
+  endfunction
 
   // Sent length from the descriptor length and the edit
   always_comb begin
@@ -94,7 +113,9 @@ module bj_tx_lag
       scaled_margin_q <= '0;
       scaled_wire_q   <= '0;
       cost_mul_q      <= '0;
+      max_wire_q      <= '0;
     end else begin
+      max_wire_q <= max_wire_scaled(speed_q);
       for (int c = 0; c < NUM_CLASSES; c++) begin
         case (speed_q)
           SPEED_1G: begin
@@ -126,12 +147,14 @@ module bj_tx_lag
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fit_q   <= '0;
-      cost_q  <= '0;
-      stale_q <= '0;
+      fit_q     <= '0;
+      fit_max_q <= '0;
+      cost_q    <= '0;
+      stale_q   <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         fit_q[c]   <= ScaledW'(scaled_wire_q[c]) <= scaled_margin_q[c];
+        fit_max_q[c] <= ScaledW'(max_wire_q) <= scaled_margin_q[c];
         cost_q[c]  <= cost_mul_q[c];
         stale_q[c] <= {stale_q[c][Stages-2:0], front_change_i[c]};
       end
@@ -139,13 +162,14 @@ module bj_tx_lag
   end
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_out
-    assign fresh_o[c] = stale_q[c] == '0;
-    assign fit_o[c]   = fit_q[c];
-    assign cost_o[c]  = {cost_q[c], 12'd0};
+    assign fresh_front[c] = stale_q[c] == '0;
+    assign fresh_o[c] = fresh_front[c] || front_desc_i[c].len == '0;
+    assign fit_o[c]   = front_desc_i[c].len == '0 ? fit_max_q[c] : fit_q[c];
+    assign cost_o[c]  = front_desc_i[c].len == '0 ? {MaxCostMul, 12'd0} : {cost_q[c], 12'd0};
   end
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_check
-    `BJ_ASSERT(LagStaleAfterChange, front_change_i[c] |=> !fresh_o[c] [* Stages])
+    `BJ_ASSERT(LagStaleAfterChange, front_change_i[c] |=> !fresh_front[c] [* Stages])
     `BJ_ASSERT(LagNeverFitsClosed, $past(ttc_i[c], Stages) == '0 |-> !fit_o[c])
   end
   `BJ_ASSERT_KNOWN(LagFreshKnown, fresh_o)
