@@ -1214,8 +1214,35 @@ forwarding latency of 8 cycles to its result, commit decides one cycle later
 and claims one cycle after that, so the claim comes about 11 cycles after
 the second beat. The transmit side then waits for its lead (see "Claim and
 start" below) and offers the first beat 4 cycles after selection. At 1 to
-1 Gb/s the lead is one beat, which leaves about 12 cycles for the selection
-and the 4 cycles to the first beat.
+1 Gb/s the lead is one beat, so the budget is set by the path alone:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles after the first beat
+   * - Second beat at the ingress
+     - 41
+   * - Header in its FIFO
+     - 42
+   * - Forwarding result at commit
+     - 50
+   * - Decision and enqueue handshake
+     - 51
+   * - Copy at the head of its queue
+     - 53
+   * - Pop into the staged entry
+     - 54
+   * - Selection
+     - 55
+   * - First beat offered, 4 cycles through the editor
+     - 59 to 62
+
+A cut-through entry is selected in the cycle after it is popped, because
+its length-aware check always counts 9,216 octets and runs in a lane of its
+own that never goes stale (a stored entry waits 3 cycles for its own
+length). The range in the last row covers the ingress beats that arrive up to
+a cycle late against the nominal 41-cycle spacing.
 
 Changing CT_ENABLE
 ~~~~~~~~~~~~~~~~~~
@@ -1293,11 +1320,13 @@ rows already read back: 8, 4, 2 and 1 beats at 25, 10, 2.5 and 1 Gb/s egress,
 or the rest of the frame. This only delays a frame whose first beats must
 come from the banks, which gives its reads a head start over the wire.
 
-With the beats at hand, the first beat is offered about 10 cycles after the
-copy reaches the head of its queue: the pop, 3 cycles of length-aware gating
-on the new front entry, the selection, and 4 cycles through the editor. The
-latency from the first beat in to the first beat out is therefore the
-decision delay plus about 11 cycles, or the lead where that is longer. The
+With the beats at hand, the first beat is offered about 7 cycles after the
+copy reaches the head of its queue: the pop, the selection in the next
+cycle, and 4 cycles through the editor. A cut-through entry does not wait for
+the length-aware check of its own length, because it always counts 9,216
+octets, which is checked continuously for every class. The latency from the
+first beat in to the first beat out is therefore the decision delay plus
+about 8 cycles, or the lead where that is longer. The
 unit testbench, which claims 12 cycles after the second beat and shows the
 copy at its queue head 3 cycles after the claim, measures these worst
 figures with other frames of the context before and after:
@@ -1312,13 +1341,12 @@ figures with other frames of the context before and after:
    * - 10 to 10 Gb/s
      - 43 cycles
    * - 2.5 to 2.5 Gb/s
-     - 41 cycles
+     - 39 cycles
    * - 1 to 1 Gb/s
-     - 65 cycles
+     - 62 cycles
 
 At 1 Gb/s the second beat alone comes 41 cycles after the first, so the
-figure is the decision delay and the transmit share above, and it misses the
-64-cycle target by one cycle in that bench.
+figure is the decision delay and the transmit share above.
 
 Reading from the banks
 ^^^^^^^^^^^^^^^^^^^^^^

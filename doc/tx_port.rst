@@ -104,6 +104,13 @@ class can't start twice within three cycles anyway, because each side needs
 at least seven cycles per frame and the other side refuses the class while it
 is busy there.
 
+A cut-through entry (``len`` 0) does not wait for the stale stages. Its sent
+length is always 9,236 octets on the wire, so a second comparison per class
+checks that length against the same scaled margin in stage 3 in every cycle,
+and ``fresh``, ``fit`` and the cost of a class whose front entry has length 0
+come from that lane. The entry can then be selected in the cycle after its
+pop, which takes 3 cycles out of the cut-through latency.
+
 Credit-based shaper
 -------------------
 
