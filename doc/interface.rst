@@ -1010,8 +1010,10 @@ hold in that cycle, with ``i`` its ingress port, ``c`` its queue class and
   pending count of the context (``pending_o``) is 0,
 * ``PORT_CTRL.SPEED`` of every ``e`` is no higher than that of ``i``,
 * the express side of every ``e`` is idle, which means its ``ct_idle`` bit
-  from the transmit port is set and commit has enqueued no copy to ``e``
-  in the last 16 cycles,
+  from the transmit port is set and commit has enqueued no copy of an
+  express class of ``e`` to ``e`` in the last 16 cycles (copies of classes
+  with ``PORT_PREEMPT`` set at ``e`` go to the preemptable side and do not
+  count),
 * the gate of class ``c`` at every ``e`` stays open long enough for a
   9,216-octet frame: ``W + 128 <= ttc[c]``, with ``W`` the wire time of
   "Length-aware gating" for ``L'`` = 9,216 and ``ttc[c]`` as presented to

@@ -90,6 +90,7 @@ module bj_commit
       .enq_hold_i      (normal_hold_q),
       .enq_fire_i      (enq_fire),
       .enq_dest_i      (enq_req_o.dest),
+      .enq_class_i     (enq_req_o.desc.qclass),
       .cut_o           (cut),
       .cut_req_o       (cut_req),
       .cut_wait_o      (cut_wait),

@@ -35,6 +35,7 @@ module bj_commit_ct
     input  logic                                                  enq_hold_i,
     input  logic                                                  enq_fire_i,
     input  logic           [    NUM_PORTS-1:0]                    enq_dest_i,
+    input  bj_class_t                                             enq_class_i,
     output logic                                                  cut_o,
     output bj_enq_req_t                                           cut_req_o,
     output logic                                                  cut_wait_o,
@@ -137,7 +138,8 @@ module bj_commit_ct
     end
   end
 
-  // Egress sides enqueued to recently, which ct_idle does not show yet
+  // Express sides enqueued to recently, which ct_idle does not show yet. A
+  // copy of a preemptable class at that port never touches the express side.
   logic [NUM_NET_PORTS-1:0][GuardW-1:0] guard_q;
   logic [NUM_NET_PORTS-1:0] guard_clear;
 
@@ -146,8 +148,11 @@ module bj_commit_ct
       guard_q <= '0;
     end else begin
       for (int p = 0; p < NUM_NET_PORTS; p++) begin
-        if (enq_fire_i && enq_dest_i[p]) guard_q[p] <= GuardW'(GuardCycles);
-        else if (guard_q[p] != '0) guard_q[p] <= guard_q[p] - 1'b1;
+        if (enq_fire_i && enq_dest_i[p] && !preempt_i[p][enq_class_i]) begin
+          guard_q[p] <= GuardW'(GuardCycles);
+        end else if (guard_q[p] != '0) begin
+          guard_q[p] <= guard_q[p] - 1'b1;
+        end
       end
     end
   end

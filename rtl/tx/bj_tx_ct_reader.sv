@@ -138,7 +138,6 @@ module bj_tx_ct_reader
   logic [BeatCountW-1:0] bq_count_q;
 
   logic [PORT_W-1:0] snap_sel;
-  bj_ct_prog_t snap_in;
   logic match;
   logic done_now;
   logic [BEAT_IDX_W-1:0] total_now;
@@ -213,13 +212,13 @@ module bj_tx_ct_reader
       snap_q       <= '0;
       snap_valid_q <= 1'b0;
     end else begin
-      snap_q.active  <= snap_in.active;
-      snap_q.tag     <= snap_in.tag;
-      snap_q.beats   <= snap_in.beats;
-      snap_q.cells   <= snap_in.cells;
-      snap_q.done    <= snap_in.done;
-      snap_q.err     <= snap_in.err;
-      snap_q.settled <= snap_in.settled;
+      snap_q.active  <= prog_i[snap_sel].active;
+      snap_q.tag     <= prog_i[snap_sel].tag;
+      snap_q.beats   <= prog_i[snap_sel].beats;
+      snap_q.cells   <= prog_i[snap_sel].cells;
+      snap_q.done    <= prog_i[snap_sel].done;
+      snap_q.err     <= prog_i[snap_sel].err;
+      snap_q.settled <= prog_i[snap_sel].settled;
       snap_valid_q   <= claim_i.valid || (track_q && !finish);
     end
   end
@@ -227,7 +226,6 @@ module bj_tx_ct_reader
   // Ring slots for this cycle's fill and learn positions and the ones after,
   // picked next cycle by whether the position moved. Taking both keeps the
   // push decision out of the slot mux.
-  assign snap_in = prog_i[snap_sel];
   assign fill_base = claim_i.valid ? '0 : fill_q;
   assign learn_base = claim_i.valid ? FRAME_CELLS_W'(1) : learn_q;
 
@@ -243,10 +241,10 @@ module bj_tx_ct_reader
 
   // Ring data needs no reset, beats qualifies it
   always_ff @(posedge clk_i) begin
-    fill_slot_q       <= snap_in.ring[CT_RING_W'(fill_base)];
-    fill_next_slot_q  <= snap_in.ring[CT_RING_W'(fill_base + 1'b1)];
-    learn_slot_q      <= snap_in.ring[CT_RING_W'({learn_base, 2'b00})].addr;
-    learn_next_slot_q <= snap_in.ring[CT_RING_W'({learn_base + 1'b1, 2'b00})].addr;
+    fill_slot_q       <= prog_i[snap_sel].ring[CT_RING_W'(fill_base)];
+    fill_next_slot_q  <= prog_i[snap_sel].ring[CT_RING_W'(fill_base + 1'b1)];
+    learn_slot_q      <= prog_i[snap_sel].ring[CT_RING_W'({learn_base, 2'b00})].addr;
+    learn_next_slot_q <= prog_i[snap_sel].ring[CT_RING_W'({learn_base + 1'b1, 2'b00})].addr;
   end
 
   assign fill_slot = fill_moved_q ? fill_next_slot_q : fill_slot_q;
