@@ -502,7 +502,7 @@ module tb_commit;
     if (enq_valid_o) check_enqueue();
     if (enq_valid_o && enq_ready_i) begin
       for (int e = 0; e < NUM_NET_PORTS; e++) begin
-        if (enq_req_o.dest[e]) last_fire[e] = cycle;
+        if (enq_req_o.dest[e] && !preempt_i[e][enq_req_o.desc.qclass]) last_fire[e] = cycle;
       end
     end
     last_enq_valid = enq_valid_o && !enq_ready_i;
