@@ -1238,13 +1238,14 @@ start" below) and offers the first beat 4 cycles after selection. At 1 to
    * - Selection
      - 55
    * - First beat offered, 4 cycles through the editor
-     - 59 to 62
+     - 59
 
 A cut-through entry is selected in the cycle after it is popped, because
 its length-aware check always counts 9,216 octets and runs in a lane of its
 own that never goes stale (a stored entry waits 3 cycles for its own
-length). The range in the last row covers the ingress beats that arrive up to
-a cycle late against the nominal 41-cycle spacing.
+length). The table counts nominal steps only. The top-level tests measure at
+most 63 cycles at 1 to 1 Gb/s, so up to 4 cycles go to waits that the table
+does not break down.
 
 Changing CT_ENABLE
 ~~~~~~~~~~~~~~~~~~

@@ -63,9 +63,10 @@ What the RTL does today:
   commands, 64-bit statistics counters in per-group RAMs with read-modify-write
   pipelines, interrupts, and one egress timestamp FIFO per network port.
 
-Express cut-through is partly built: the progress record and beat ring of
-the express receive contexts, and the decision, length-zero enqueue and
-claims in commit. Its rules are in `doc/interface.rst`, section "Cut-through".
+Express cut-through is built: the progress record and beat ring of the
+express receive contexts, the decision, length-zero enqueue and claims in
+commit, and the cut-through reader of each network port. Its rules are in
+`doc/interface.rst`, section "Cut-through".
 
 ## Running the checks
 
@@ -98,10 +99,11 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Initialization after reset | 16,384 cycles | 4,096 cycles | `regs` |
 | First register access after reset | first cycle | handshake in the first cycle | `regs`, `reset_traffic` |
 | Statistics counter read | 8 cycles | 6 cycles | `stats_lines` |
-| Cut-through latency, 25 to 25 Gb/s | 64 cycles | 45 cycles worst of 76 copies | `ct_edit`, `ct_mcast`, `ct_two_claims`, `ct_reset` |
-| Cut-through latency, 25 to 10, 25 to 2.5, 25 to 1 Gb/s | 64 cycles | 28, 29, 30 cycles worst | `ct_mcast` |
-| Cut-through latency, 10 to 10, 10 to 1 Gb/s | 64 cycles | 44, 26 cycles worst | `ct_reset`, `ct_cond_faster` |
-| Cut-through latency, 2.5 to 2.5, 1 to 1 Gb/s | 64 cycles | 2.5 to 1: 38 cycles; 1 to 1: 65 cycles seen, above target; 2.5 to 2.5 not measured yet | `ct_cond_faster`, `ct_ring_free` |
+| Cut-through latency, 25 to 25 Gb/s | 64 cycles | 45 cycles worst | `ct_latency`, `ct_edit`, `ct_mcast`, `ct_reset` |
+| Cut-through latency, 25 to 10, 25 to 2.5, 25 to 1 Gb/s | 64 cycles | 25, 26, 27 cycles worst | `ct_mcast`, `ct_latency` |
+| Cut-through latency, 10 to 10, 10 to 2.5, 10 to 1 Gb/s | 64 cycles | 44, 23, 23 cycles worst | `ct_latency`, `ct_reset`, `ct_slow` |
+| Cut-through latency, 2.5 to 2.5, 2.5 to 1 Gb/s | 64 cycles | 40, 36 cycles worst | `ct_latency`, `ct_slow` |
+| Cut-through latency, 1 to 1 Gb/s | 64 cycles | 63 cycles worst | `ct_ring_free`, `ct_latency`, `ct_slow` |
 | Gate accuracy, engine | first cycle at or after the time | every change exact: 20,590 port gate changes, 6,507 hold edges, 173,830 stream gate changes, 10.9 M time-to-close checks over lists of 1, 2, 256 and random lengths with 32-cycle intervals, 77 swaps and 2 steps | `tb_time_gate` (`make build/unit/tb_time_gate/Vtb_time_gate`) |
 | Gate accuracy, top level | first cycle at or after the time | 101 hold edges and 43 first starts exact across swaps (`gate_swap_past`); 156 openings exact on ports 0 and 1, one start a cycle late on the 256-entry list (see known issues) | `gate_accuracy` |
 
@@ -123,26 +125,12 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- Cut-through runs end to end. Of the top-level cut-through tests (`ct_*`, see
-  `doc/verification.rst`), `ct_cond_preempt`, `ct_cond_faster`,
-  `ct_cond_pending`, `ct_cond_gate`, `ct_cond_disabled`, `ct_two_claims` (R6), `ct_order`
-  (DR3), `ct_mcast`, `ct_edit` and `ct_reset` pass. The others fail and are
-  listed with their reasons, among them a 1 to 1 Gb/s latency of 65 cycles
-  against the 64-cycle target (`ct_ring_free`, R1) and 10 Gb/s frames stored
-  where cut-through is expected while preemptable traffic is present
-  (`ct_latency`, `ct_slow`, DR6). R2 (`ct_runt`) fails on a statistics count.
-- Cut-through is wired end to end. Of the 17 top-level cut-through tests
-  (`ct_*`, see `doc/verification.rst`), 10 pass and 7 fail and are listed in
-  `dv/tests/known_failures.txt`, `ct_latency` among them, so the latency
-  target per speed pair is open. The top-level build at `-O1` with two jobs
-  takes about 40 minutes with the 64-beat rings, against about 4 before.
-  The receive record, the commit decision and the transmit side pass their
-  unit tests (`tb_rx_adapter`, `tb_commit`, `tb_tx_ct`). In `tb_tx_ct`
-  the first beat in to first beat out is 44, 43, 41 and 65 cycles at 25, 10,
-  2.5 and 1 Gb/s, so 1 Gb/s misses the 64-cycle target by one cycle there.
-- Each network port's cut-through reader registers the claimed context's whole
-  progress record, ring included (about 10,300 flops per port with the
-  64-beat ring).
+- Cut-through runs end to end. Of the top-level cut-through tests (`ct_*`,
+  see `doc/verification.rst`), 14 of 17 pass, among them every latency pair
+  (`ct_latency`, `ct_slow`, `ct_ring_free`, DR6 and R1), `ct_two_claims` (R6)
+  and `ct_order` (DR3). `ct_cond_queued`, `ct_fcs_stomp` and `ct_runt` (R2)
+  fail and are listed with their reasons in `dv/tests/known_failures.txt`.
+  The top-level build at `-O1` with three jobs takes about 6 minutes.
 - A claimed side starts no stored express frame until the claimed frame's last
   cell has been read, which can be up to the write wait after its last beat.
 - A stream gate's octet limit is checked only at the end record, so a
