@@ -396,8 +396,14 @@ Cut-through
 
 On a network port the express side also has a cut-through reader
 (``bj_tx_ct_reader``). It takes the claim from commit, and from then on
-registers the progress record of the claimed ingress context once per cycle
-(an 8:1 choice of ``ct_prog_i`` by the claim's ingress port). The claimed
+registers the counters of the claimed ingress context's progress record once
+per cycle (an 8:1 choice of ``ct_prog_i`` by the claim's ingress port). Of the
+64-beat ring it registers only what it can read next: the slots of the next
+beat to fill and the one after it, and the ``addr`` of the next cell to learn
+and the one after it. In the following cycle it picks one of each pair by
+whether its position moved, which keeps the push decision out of the ring
+select and holds the reader at about 370 flops of ring data instead of the
+whole ring. The claimed
 frame's descriptor has ``cut`` set and stages nothing, so its entry is staged
 as soon as it is popped. While the claim is outstanding, ``bj_tx_port`` hides
 every express class whose front entry is not a cut-through descriptor from the
