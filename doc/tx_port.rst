@@ -402,7 +402,7 @@ per cycle (an 8:1 choice of ``ct_prog_i`` by the claim's ingress port). Of the
 beat to fill and the one after it, and the ``addr`` of the next cell to learn
 and the one after it. In the following cycle it picks one of each pair by
 whether its position moved, which keeps the push decision out of the ring
-select and holds the reader at about 370 flops of ring data instead of the
+select and holds the reader at about 350 flops of ring data instead of the
 whole ring. The claimed
 frame's descriptor has ``cut`` set and stages nothing, so its entry is staged
 as soon as it is popped. While the claim is outstanding, ``bj_tx_port`` hides
