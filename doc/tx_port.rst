@@ -104,6 +104,13 @@ class can't start twice within three cycles anyway, because each side needs
 at least seven cycles per frame and the other side refuses the class while it
 is busy there.
 
+A cut-through entry (``len`` 0) does not wait for the stale stages. Its sent
+length is always 9,236 octets on the wire, so a second comparison per class
+checks that length against the same scaled margin in stage 3 in every cycle,
+and ``fresh``, ``fit`` and the cost of a class whose front entry has length 0
+come from that lane. The entry can then be selected in the cycle after its
+pop, which takes 3 cycles out of the cut-through latency.
+
 Credit-based shaper
 -------------------
 
@@ -389,8 +396,14 @@ Cut-through
 
 On a network port the express side also has a cut-through reader
 (``bj_tx_ct_reader``). It takes the claim from commit, and from then on
-registers the progress record of the claimed ingress context once per cycle
-(an 8:1 choice of ``ct_prog_i`` by the claim's ingress port). The claimed
+registers the counters of the claimed ingress context's progress record once
+per cycle (an 8:1 choice of ``ct_prog_i`` by the claim's ingress port). Of the
+64-beat ring it registers only what it can read next: the slots of the next
+beat to fill and the one after it, and the ``addr`` of the next cell to learn
+and the one after it. In the following cycle it picks one of each pair by
+whether its position moved, which keeps the push decision out of the ring
+select and holds the reader at about 350 flops of ring data instead of the
+whole ring. The claimed
 frame's descriptor has ``cut`` set and stages nothing, so its entry is staged
 as soon as it is popped. While the claim is outstanding, ``bj_tx_port`` hides
 every express class whose front entry is not a cut-through descriptor from the
