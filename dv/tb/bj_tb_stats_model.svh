@@ -160,11 +160,14 @@ class bj_stats;
     rx[p][RXS_ERR+index]++;
   endfunction
 
+  // A runt that cut through leaves below 64 octets and is in no size bucket
   function void tx_frame(int p, int side, octets_t d, int tclass);
+    int bucket;
     tx[p][TXS_FRAMES+side]++;
     tx[p][TXS_OCTETS] += d.size();
     tx[p][TXS_CAST+int'(cast_of(d))]++;
-    tx[p][TXS_SIZE+size_bucket(d.size())]++;
+    bucket = size_bucket(d.size());
+    if (bucket >= 0) tx[p][TXS_SIZE+bucket]++;
     cls[p][CLS_FRAMES+tclass]++;
     cls[p][CLS_OCTETS+tclass] += d.size();
   endfunction
