@@ -13,6 +13,7 @@ localparam int CT_DECIDE_AFTER = 10;
 localparam int CT_DECIDE_SLACK = 10;
 localparam int CT_COMMIT_MIN = 16;
 localparam int CT_ENQUEUE_GUARD = 16;
+localparam int CT_COMMIT_SLACK = 24;
 localparam int CT_IDLE_MARGIN = 24;
 localparam int CT_PENDING_CLEAR = 64;
 localparam int CT_GATE_MARGIN_NS = 50;
@@ -42,6 +43,9 @@ class bj_ct_model;
   bj_expect exp_out[NUM_NET_PORTS][$];
   longint exp_left[NUM_NET_PORTS];
 
+  // Stored frames with a preemptable copy per egress, whose enqueue also starts the guard
+  bj_ct_frame pre_out[NUM_NET_PORTS][$];
+
   // Last frame of each receive context
   longint ctx_last_end[NUM_STREAMS];
   int ctx_last_id[NUM_STREAMS];
@@ -65,6 +69,7 @@ class bj_ct_model;
     frames.delete();
     foreach (exp_out[q]) begin
       exp_out[q].delete();
+      pre_out[q].delete();
       exp_left[q] = -1000;
     end
     foreach (ctx_last_end[s]) begin
@@ -220,6 +225,23 @@ class bj_ct_model;
         why  = $sformatf("egress %0d may be busy with id %0d", q, e.id);
         pred = CT_EITHER;
       end
+      // Every copy commit enqueues to the egress, preemptable ones too, makes it busy for the
+      // guard. The enqueue of a stored frame comes a commit delay after its last beat.
+      while (pre_out[q].size() > 0 && rx_last_beat.exists(pre_out[q][0].id) &&
+             rx_last_beat[pre_out[q][0].id] + CT_COMMIT_MIN + CT_COMMIT_SLACK + CT_ENQUEUE_GUARD
+             < fr.decide_min - 1000)
+        void'(pre_out[q].pop_front());
+      foreach (pre_out[q][i]) begin
+        longint enq_min;
+        longint enq_max;
+        enq_min = rx_end_of(pre_out[q][i]) + CT_COMMIT_MIN - 2;
+        enq_max = rx_end_of(pre_out[q][i]) + CT_COMMIT_MIN + CT_COMMIT_SLACK + CT_ENQUEUE_GUARD;
+        if (enq_min <= fr.decide_max && enq_max >= fr.decide_min) begin
+          why  = $sformatf("egress %0d may have just enqueued preemptable id %0d", q,
+                           pre_out[q][i].id);
+          pred = CT_EITHER;
+        end
+      end
       if (exp_left[q] + CT_IDLE_MARGIN > fr.decide_min) begin
         why  = $sformatf("egress %0d went idle at cycle %0d", q, exp_left[q]);
         pred = CT_EITHER;
@@ -285,6 +307,7 @@ class bj_ct_model;
     int q;
     q = e.egress;
     e.ct = fr;
+    if (q < NUM_NET_PORTS && e.side != SIDE_EXP) pre_out[q].push_back(fr);
     if (q >= NUM_NET_PORTS || e.side != SIDE_EXP) return;
     if (fr.pred != CT_STORED)
       foreach (exp_out[q][i]) begin

@@ -1377,6 +1377,7 @@ package bj_tb_pkg;
     sb = new();
     model = new(sb);
     ct = new(model);
+    ct.report_all = $test$plusargs("CT_REPORT");
     for (int p = 0; p < NUM_NET_PORTS; p++) begin
       wire_speed[p] = (p < NUM_FAST_PORTS) ? 3 : 2;
       rx_preempt_en[p] = 1;

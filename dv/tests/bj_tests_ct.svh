@@ -67,6 +67,16 @@ task ct_expect_cut(bj_frame f, int egress, string what);
                                      egress));
 endtask
 
+// For a frame whose background traffic may make its egress busy at the decision: the model
+// must not predict store and forward, and a predicted cut-through must happen
+task ct_expect_not_stored(bj_frame f, int egress, string what, inout int cuts);
+  check(ct.frames.exists(f.id) && ct.frames[f.id].pred != CT_STORED, $sformatf(
+        "%s: the model predicts store and forward for id %0d (%s)", what, f.id,
+        ct.frames.exists(f.id) ? ct.frames[f.id].reason : "not seen"));
+  if (ct.frames[f.id].pred == CT_CUT) ct_expect_cut(f, egress, what);
+  if (ct_cut(f, egress)) cuts++;
+endtask
+
 task ct_expect_stored(bj_frame f, int egress, string what);
   check(ct.frames.exists(f.id) && ct.frames[f.id].pred == CT_STORED, $sformatf(
         "%s: the model does not predict store and forward for id %0d (%s)", what, f.id,
@@ -252,9 +262,11 @@ task test_ct_cond_queued();
   for (int n = 0; n < 4; n++) begin
     bj_frame waiting;
     bj_frame f;
-    // Start right after an opening, so the class 2 frame surely waits
-    wait_cycles(int'(gates.cycle_at(base + ((time_now_ns() - base) / 40_000 + 1) * 40_000) -
-                     cycle));
+    longint after;
+    // Start right after an opening, so the class 2 frame surely waits. The list only runs
+    // from base on, and every gate is open before it.
+    after = (time_now_ns() >= base) ? (time_now_ns() - base) / 40_000 + 1 : 0;
+    wait_cycles(int'(gates.cycle_at(base + after * 40_000) - cycle));
     waiting = ct_frame(200, 2, 1, 2);
     send(1, SIDE_PRE, waiting, cycle);
     wait_cycles(200);
@@ -400,12 +412,16 @@ endtask
 // octets); the frames around them must be intact
 task test_ct_fcs_stomp();
   int all_ports[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
+  int bad_cuts;
+  int neighbour_cuts;
   ct_setup(ct_fast_speeds);
   ct_background_class();
   // Frames to port 3 pass stream filter 1, with a max SDU of 1,000 octets and no meter
   psfp_write(TBL_STREAM_ID, 1, sid_da_vid(station_mac(3), 1, 1));
   psfp_write(TBL_FILTER, 1, filter_word(1000, 1));
   sgate_set(1, 1);
+  bad_cuts = 0;
+  neighbour_cuts = 0;
   for (int n = 0; n < 12; n++) begin
     bj_frame bad;
     bj_frame after;
@@ -423,10 +439,13 @@ task test_ct_fcs_stomp();
     ct_send(2, neighbour, start);
     ct_send(4, ct_frame(rnd_range(100, 600), 5, 4), start);
     wait_quiet();
-    ct_expect_cut(bad, 1, "frame that fails at its end");
-    ct_expect_cut(neighbour, 3, "frame on another port alongside");
+    ct_expect_not_stored(bad, 1, "frame that fails at its end", bad_cuts);
+    ct_expect_not_stored(neighbour, 3, "frame on another port alongside", neighbour_cuts);
   end
   ct_finish();
+  check(bad_cuts >= 6 && neighbour_cuts >= 6, $sformatf(
+        "only %0d of 12 failing frames and %0d of 12 neighbours cut through", bad_cuts,
+        neighbour_cuts));
 endtask
 
 // R1: a long run of 1 Gb/s frames through the ring frees every cell
