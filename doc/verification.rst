@@ -401,8 +401,9 @@ reference model. For every frame that reaches a forwarding result it decides
 from the conditions of the specification whether the frame cuts through,
 using what it knows: the registers (``CT_ENABLE``, speeds, preemptable
 classes), the destinations, the stream filter's meter, the gate model's time
-to close, the copies still outstanding at each egress and the frame before
-in the same receive context. The decision comes about 10 cycles after the
+to close, the copies still outstanding at each egress, the copies of stored
+frames (preemptable ones too) whose enqueue may fall within the 16-cycle
+guard before the decision, and the frame before in the same receive context. The decision comes about 10 cycles after the
 header's second beat, and a condition whose state may change within that
 window (an egress that goes idle, a frame that may still be in commit, a gate
 near its close, two frames decided close together for one egress) makes the
@@ -443,7 +444,9 @@ speed pair is printed as ``FIGURE ct_latency_<in>_to_<out>``.
    * - ``ct_fcs_stomp``
      - Bad FCS, ``tuser`` and over max SDU (a stream filter of 1,000 octets)
        endings, each stomped, with the next frame of the context and frames
-       on other ports intact
+       on other ports intact. A preemptable frame to the same egress may be
+       enqueued within the guard, so at least 6 of the 12 failing frames and
+       6 of their neighbours must cut through
    * - ``ct_ring_free``
      - 160 frames at 1 Gb/s, four pairs, then ``FREE_CELLS`` at its idle value
    * - ``ct_runt``

@@ -85,9 +85,11 @@ task ct_expect_stored(bj_frame f, int egress, string what);
         "%s: id %0d to egress %0d was not stored and forwarded", what, f.id, egress));
 endtask
 
-task ct_finish();
+task ct_finish(bit all_pairs = 0);
   finish_traffic();
-  ct.report();
+  ct.report(all_pairs);
+  check(ct.late_count == 0, $sformatf("%0d cut-through copies above the latency target, first: %s",
+                                      ct.late_count, ct.first_late));
 endtask
 
 // Latency at every allowed speed pair, preemptable traffic on the same ports
@@ -133,7 +135,7 @@ task test_ct_latency();
     end
     wait_quiet();
   end
-  ct_finish();
+  ct_finish(1);
   for (int a = 0; a < 4; a++)
     for (int b = 0; b <= a; b++)
       if (ct_pair_used(speeds, rounds, a, b))
