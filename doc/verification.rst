@@ -414,9 +414,10 @@ A copy counts as cut through when its first beat was offered before the last
 beat of its frame came in. A stored copy can only start after that, so for
 frames longer on the ingress wire than the 64-cycle target plus a margin the
 two are told apart by timing alone. As each copy leaves, a predicted cut must
-have cut through within 64 cycles of the first beat in, a predicted store
-must not have started early, and a stomped copy must end with ``tuser`` and
-the complement of the FCS of the octets before it. The worst latency per
+have cut through, a predicted store must not have started early, and a
+stomped copy must end with ``tuser`` and the complement of the FCS of the
+octets before it. Every copy that cut through must have started within 64
+cycles of its first beat in, which is checked when the test ends. The worst latency per
 speed pair is printed as ``FIGURE ct_latency_<in>_to_<out>``.
 
 .. list-table::
@@ -513,6 +514,39 @@ cycle late. Of the new tests, ``psfp_errored`` fails on a question of the
 model (a 17-octet untagged runt identified by the design and not by the
 model), and ``table_reads`` fails because table reads still pause lookups.
 
+Of the cut-through tests, ten pass on the merged design (``ct_cond_disabled``,
+``ct_cond_faster``, ``ct_cond_pending``, ``ct_cond_preempt``,
+``ct_cond_gate``, ``ct_edit``, ``ct_mcast``, ``ct_order``, ``ct_reset`` and
+``ct_two_claims``). Of the seven that failed, one is a design failure and six
+were traced to the testbench:
+
+* ``ct_ring_free`` starts a 1 to 1 Gb/s copy 65 cycles after its first beat
+  in, one cycle above the target. The "Latency" section of the specification
+  gives the same 65 cycles for its unit testbench.
+* ``ct_latency``, ``ct_slow`` and ``ct_fcs_stomp`` had frames stored behind a
+  preemptable frame that their ingress had just sent to the same egress. The
+  16-cycle guard of the decision counts every copy enqueued to the egress,
+  preemptable ones included, and the model only counted express copies. It
+  now predicts "either" when such an enqueue may fall in the guard, and
+  ``ct_fcs_stomp`` asks for 6 of its 12 failing frames to cut through rather
+  than all of them.
+* ``ct_cond_queued`` sent its class 2 frame before its gate list ran, while
+  every gate is open, so the frame left at once. It now starts at the list's
+  base time.
+* ``ct_runt`` expected the transmitted runts in ``TX_BROADCAST``, because the
+  statistics model added a frame below 64 octets to the size bucket before
+  the first. Such a frame is in no bucket.
+* ``ct_cond_busy`` failed in a run of an earlier testbench that sent its
+  second frame 170 cycles after the first, inside the first frame's guard.
+  It now waits 200 cycles.
+
+These six have not been rerun with the fixes, because the top-level build of
+the current testbench did not finish in the time available, and they stay in
+``dv/tests/known_failures.txt`` until they pass. Their 1 to 1 Gb/s pairs are
+expected to show the same 65 cycles as ``ct_ring_free``. The latency bound is
+now checked once at the end of each cut-through test, so ``ct_latency`` prints
+the worst figure of every allowed speed pair before it fails.
+
 Two weak points of the gate model and the shaper test were found by reading
 them against the specification and are not fixed yet:
 
@@ -587,27 +621,6 @@ feature lands, under the name given here.
    * - Test
      - Case
      - Covers
-   * - ``ct_ring_free``
-     - 64-octet express frames cut through between two 1 Gb/s ports for
-       longer than the buffer would last if cells leaked, then every cell free
-       at idle
-     - R1
-   * - ``ct_runt``
-     - A 48-octet express runt cuts through: it leaves stomped, and the next
-       frame of the context leaves intact
-     - R2
-   * - ``ct_two_claims``
-     - Two express frames cut through to one 25 Gb/s egress in consecutive
-       cycles with the gate closing in 3 us: no frame runs past the close
-     - R6
-   * - ``ct_order``
-     - A stored frame waits in commit behind a broadcast burst while a later
-       frame of the context could cut through
-     - DR3
-   * - ``ct_latency``
-     - Cut-through latency at 1, 2.5, 10 and 25 Gb/s with other express
-       headers arriving at once
-     - DR6
    * - ``lag_inactive``
      - Preemption inactive, a 1,518-octet preemptable frame on the wire and an
        express frame whose gate closes before it could leave: not started
