@@ -14,6 +14,7 @@ localparam int CT_DECIDE_SLACK = 10;
 localparam int CT_COMMIT_MIN = 16;
 localparam int CT_ENQUEUE_GUARD = 16;
 localparam int CT_COMMIT_SLACK = 24;
+localparam int CT_END_MARGIN = 8;
 localparam int CT_IDLE_MARGIN = 24;
 localparam int CT_PENDING_CLEAR = 64;
 localparam int CT_GATE_MARGIN_NS = 50;
@@ -239,6 +240,8 @@ class bj_ct_model;
         longint enq_min;
         longint enq_max;
         enq_min = rx_end_of(pre_out[q][i]) + CT_COMMIT_MIN - 2;
+        // An end still to come is estimated from the wire, and the receive FIFO can move it
+        if (!rx_last_beat.exists(pre_out[q][i].id)) enq_min -= CT_END_MARGIN;
         enq_max = rx_end_of(pre_out[q][i]) + CT_COMMIT_MIN + CT_COMMIT_SLACK + CT_ENQUEUE_GUARD;
         if (enq_min <= fr.decide_max && enq_max >= fr.decide_min) begin
           why  = $sformatf("egress %0d may have just enqueued preemptable id %0d", q,

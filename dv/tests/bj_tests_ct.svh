@@ -114,7 +114,7 @@ task test_ct_latency();
   rounds[2] = '{'{1, 3}, '{5, 4}, '{6, 2}, '{7, 3}, '{0, 5}};
   // The 4 to 1 pair has a faster egress, and its frames are stored
   rounds[3] = '{'{4, 1}, '{0, 6}, '{1, 7}, '{2, 3}, '{5, 2}};
-  for (int n = 0; n < 12; n++) begin
+  for (int n = 0; n < 20; n++) begin
     longint start;
     ct_pair_t pairs[$];
     pairs = rounds[n%4];
