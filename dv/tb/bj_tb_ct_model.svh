@@ -32,6 +32,8 @@ class bj_ct_frame;
   int pred;
   string reason;
   bit stomp;
+  int stomp_cause;
+  bit counted_cut;
 endclass
 
 class bj_ct_model;
@@ -360,6 +362,14 @@ class bj_ct_model;
     end
     fr = e.ct;
     if (fr == null || egress >= NUM_NET_PORTS) return;
+
+    // A failing frame only leaves when it cut through, and then commit counts it as enqueued
+    // rather than dropped. The model counted an uncertain one as dropped until now.
+    if (fr.pred == CT_EITHER && fr.stomp && !fr.counted_cut) begin
+      m.commit[fr.stomp_cause]--;
+      m.commit[DROP_NONE]++;
+      fr.counted_cut = 1;
+    end
     if (!tx_start_cycle.exists(longint'(e.id) * 16 + egress)) return;
     t_start = tx_start_cycle[longint'(e.id)*16+egress];
     latency = t_start - fr.t_first;
@@ -392,6 +402,7 @@ class bj_ct_model;
       default: begin
         if (cut) either_cut++;
         else either_stored++;
+
         if (cut && latency > CT_LATENCY_MAX) late(fr.id, egress, latency);
       end
     endcase

@@ -1228,6 +1228,7 @@ package bj_tb_pkg;
       ct_pred = CT_STORED;
       if (ct != null) begin
         ct_frame = ct.predict(f, cls, dest, flt >= 0 && filter_tbl[flt][20], stomp);
+        ct_frame.stomp_cause = (err >= 0) ? DROP_RX_ERROR : DROP_MAX_SDU;
         ct_pred  = ct_frame.pred;
       end
       if (stomp && ct_pred == CT_STORED) return;
