@@ -365,7 +365,8 @@ class bj_ct_model;
 
     // A failing frame only leaves when it cut through, and then commit counts it as enqueued
     // rather than dropped. The model counted an uncertain one as dropped until now.
-    if (fr.pred == CT_EITHER && fr.stomp && !fr.counted_cut) begin
+    if (fr.pred == CT_EITHER && fr.stomp && !fr.counted_cut &&
+        tx_start_cycle.exists(longint'(e.id) * 16 + egress)) begin
       m.commit[fr.stomp_cause]--;
       m.commit[DROP_NONE]++;
       fr.counted_cut = 1;
