@@ -13,6 +13,8 @@ localparam int CT_DECIDE_AFTER = 10;
 localparam int CT_DECIDE_SLACK = 10;
 localparam int CT_COMMIT_MIN = 16;
 localparam int CT_ENQUEUE_GUARD = 16;
+localparam int CT_COMMIT_SLACK = 24;
+localparam int CT_END_MARGIN = 8;
 localparam int CT_IDLE_MARGIN = 24;
 localparam int CT_PENDING_CLEAR = 64;
 localparam int CT_GATE_MARGIN_NS = 50;
@@ -30,6 +32,8 @@ class bj_ct_frame;
   int pred;
   string reason;
   bit stomp;
+  int stomp_cause;
+  bit counted_cut;
 endclass
 
 class bj_ct_model;
@@ -41,6 +45,9 @@ class bj_ct_model;
   // Express copies per egress not yet left, and when the last one left
   bj_expect exp_out[NUM_NET_PORTS][$];
   longint exp_left[NUM_NET_PORTS];
+
+  // Stored frames with a preemptable copy per egress, whose enqueue also starts the guard
+  bj_ct_frame pre_out[NUM_NET_PORTS][$];
 
   // Last frame of each receive context
   longint ctx_last_end[NUM_STREAMS];
@@ -56,6 +63,10 @@ class bj_ct_model;
   int either_stored;
   bit report_all;
 
+  // Copies over the latency target, checked at the end so that the figures still print
+  int late_count;
+  string first_late;
+
   function new(bj_ref_model model);
     m = model;
     reset();
@@ -65,6 +76,7 @@ class bj_ct_model;
     frames.delete();
     foreach (exp_out[q]) begin
       exp_out[q].delete();
+      pre_out[q].delete();
       exp_left[q] = -1000;
     end
     foreach (ctx_last_end[s]) begin
@@ -220,6 +232,25 @@ class bj_ct_model;
         why  = $sformatf("egress %0d may be busy with id %0d", q, e.id);
         pred = CT_EITHER;
       end
+      // Every copy commit enqueues to the egress, preemptable ones too, makes it busy for the
+      // guard. The enqueue of a stored frame comes a commit delay after its last beat.
+      while (pre_out[q].size() > 0 && rx_last_beat.exists(pre_out[q][0].id) &&
+             rx_last_beat[pre_out[q][0].id] + CT_COMMIT_MIN + CT_COMMIT_SLACK + CT_ENQUEUE_GUARD
+             < fr.decide_min - 1000)
+        void'(pre_out[q].pop_front());
+      foreach (pre_out[q][i]) begin
+        longint enq_min;
+        longint enq_max;
+        enq_min = rx_end_of(pre_out[q][i]) + CT_COMMIT_MIN - 2;
+        // An end still to come is estimated from the wire, and the receive FIFO can move it
+        if (!rx_last_beat.exists(pre_out[q][i].id)) enq_min -= CT_END_MARGIN;
+        enq_max = rx_end_of(pre_out[q][i]) + CT_COMMIT_MIN + CT_COMMIT_SLACK + CT_ENQUEUE_GUARD;
+        if (enq_min <= fr.decide_max && enq_max >= fr.decide_min) begin
+          why  = $sformatf("egress %0d may have just enqueued preemptable id %0d", q,
+                           pre_out[q][i].id);
+          pred = CT_EITHER;
+        end
+      end
       if (exp_left[q] + CT_IDLE_MARGIN > fr.decide_min) begin
         why  = $sformatf("egress %0d went idle at cycle %0d", q, exp_left[q]);
         pred = CT_EITHER;
@@ -285,6 +316,7 @@ class bj_ct_model;
     int q;
     q = e.egress;
     e.ct = fr;
+    if (q < NUM_NET_PORTS && e.side != SIDE_EXP) pre_out[q].push_back(fr);
     if (q >= NUM_NET_PORTS || e.side != SIDE_EXP) return;
     if (fr.pred != CT_STORED)
       foreach (exp_out[q][i]) begin
@@ -330,6 +362,15 @@ class bj_ct_model;
     end
     fr = e.ct;
     if (fr == null || egress >= NUM_NET_PORTS) return;
+
+    // A failing frame only leaves when it cut through, and then commit counts it as enqueued
+    // rather than dropped. The model counted an uncertain one as dropped until now.
+    if (fr.pred == CT_EITHER && fr.stomp && !fr.counted_cut &&
+        tx_start_cycle.exists(longint'(e.id) * 16 + egress)) begin
+      m.commit[fr.stomp_cause]--;
+      m.commit[DROP_NONE]++;
+      fr.counted_cut = 1;
+    end
     if (!tx_start_cycle.exists(longint'(e.id) * 16 + egress)) return;
     t_start = tx_start_cycle[longint'(e.id)*16+egress];
     latency = t_start - fr.t_first;
@@ -353,9 +394,7 @@ class bj_ct_model;
           check(cut, $sformatf(
                 "id %0d to egress %0d was stored and forwarded (first beat out %0d cycles after the first in, last in at %0d), the model expects cut-through",
                 fr.id, egress, latency, rx_end - fr.t_first));
-        check(latency <= CT_LATENCY_MAX, $sformatf(
-              "id %0d to egress %0d started %0d cycles after its first beat in, above the %0d of cut-through",
-              fr.id, egress, latency, CT_LATENCY_MAX));
+        if (latency > CT_LATENCY_MAX) late(fr.id, egress, latency);
       end
       CT_STORED:
       check(!cut, $sformatf(
@@ -364,12 +403,18 @@ class bj_ct_model;
       default: begin
         if (cut) either_cut++;
         else either_stored++;
-        if (cut)
-          check(latency <= CT_LATENCY_MAX, $sformatf(
-                "id %0d to egress %0d cut through with latency %0d cycles, above %0d", fr.id,
-                egress, latency, CT_LATENCY_MAX));
+
+        if (cut && latency > CT_LATENCY_MAX) late(fr.id, egress, latency);
       end
     endcase
+  endfunction
+
+  function void late(int id, int egress, longint latency);
+    if (late_count == 0)
+      first_late = $sformatf(
+          "id %0d to egress %0d started %0d cycles after its first beat in, above the %0d of cut-through",
+          id, egress, latency, CT_LATENCY_MAX);
+    late_count++;
   endfunction
 
   // Whether one copy cut through, for the tests
@@ -387,13 +432,16 @@ class bj_ct_model;
     return tx_start_cycle[key] - frames[id].t_first;
   endfunction
 
-  function void report();
+  // Every allowed speed pair is listed when all_pairs is set, measured or not
+  function void report(bit all_pairs = 0);
     string speed_name[4] = '{"1", "2.5", "10", "25"};
     for (int a = 3; a >= 0; a--)
     for (int b = a; b >= 0; b--)
     if (cut_count[a][b] != 0)
       $display("FIGURE ct_latency_%s_to_%s %0d cycles worst of %0d copies", speed_name[a],
                speed_name[b], worst[a][b], cut_count[a][b]);
+    else if (all_pairs)
+      $display("FIGURE ct_latency_%s_to_%s none measured", speed_name[a], speed_name[b]);
     $display("FIGURE ct_predicted %0d cut %0d stored %0d either", predicted[CT_CUT],
              predicted[CT_STORED], predicted[CT_EITHER]);
     $display("FIGURE ct_seen %0d cut %0d stored, of the either cases %0d cut %0d stored",

@@ -1228,6 +1228,7 @@ package bj_tb_pkg;
       ct_pred = CT_STORED;
       if (ct != null) begin
         ct_frame = ct.predict(f, cls, dest, flt >= 0 && filter_tbl[flt][20], stomp);
+        ct_frame.stomp_cause = (err >= 0) ? DROP_RX_ERROR : DROP_MAX_SDU;
         ct_pred  = ct_frame.pred;
       end
       if (stomp && ct_pred == CT_STORED) return;
@@ -1377,6 +1378,7 @@ package bj_tb_pkg;
     sb = new();
     model = new(sb);
     ct = new(model);
+    ct.report_all = $test$plusargs("CT_REPORT");
     for (int p = 0; p < NUM_NET_PORTS; p++) begin
       wire_speed[p] = (p < NUM_FAST_PORTS) ? 3 : 2;
       rx_preempt_en[p] = 1;
