@@ -73,13 +73,16 @@ commit, and the cut-through reader of each network port. Its rules are in
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test
+make lint elab formal test mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the full-size and reduced
 builds, `make elab` has Yosys read the whole design and check for latches,
-loops and bad drivers, and `make test` builds and runs every unit testbench and
-top-level test with assertions on and random initial state.
+loops and bad drivers, `make formal` runs the SymbiYosys proofs of
+`dv/formal`, `make test` builds and runs every unit testbench and top-level
+test with assertions on and random initial state, and `make mutants` runs the
+planted faults of `dv/mutants`. `make synth` synthesizes the whole switch
+(`doc/timing.rst`).
 
 ## Measured results
 
@@ -126,75 +129,52 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- Cut-through runs end to end. Of the top-level cut-through tests (`ct_*`,
-  see `doc/verification.rst`), 14 of 17 pass, among them every latency pair
-  (`ct_latency`, `ct_slow`, `ct_ring_free`, DR6 and R1), `ct_two_claims` (R6)
-  and `ct_order` (DR3). `ct_cond_queued`, `ct_fcs_stomp` and `ct_runt` (R2)
-  fail and are listed with their reasons in `dv/tests/known_failures.txt`.
-  The top-level build at `-O1` with three jobs takes about 6 minutes.
-- A claimed side starts no stored express frame until the claimed frame's last
-  cell has been read, which can be up to the write wait after its last beat.
-- A stream gate's octet limit is checked only at the end record, so a
-  cut-through frame that exceeds it is counted as discarded by PSFP but sent.
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
-  reason there. They stay in the suite.
-- `tb_bm_storm`: at 25 Gb/s in aligned storms the first frame read of a side
-  can still come back up to 0.9 cycles late at frame start, so the transmit
-  guarantee of `doc/interface.rst` is not met there. The buffer manager serves
-  urgent reads first (`rd_urgent_i`), but the transmit sides do not drive the
-  flag yet (it is tied low in `bj_tsn_switch`), and a hard frame-start bound
-  needs deeper staging (`doc/buffer_manager.rst`, transmit read-ahead).
-- The receive header FIFO wait has a hard bound for express contexts only.
-- `bj_gate_list.sv` is still about 720 lines after the bank access and the
-  hold walker moved into units of their own.
-- The wait for a pre-allocated cell passes its stated 27 cycles in the buffer
-  manager testbench (28 at the first failure, up to 102 over all phases),
-  with every bank free list empty and `alloc_dry_o` low. The cause is not
-  traced (`tb_bm_cell_wait`).
-- Stream gate lists are kept in flops (about 151,000) rather than in RAM
-  banks, and `bj_gate_list.sv` is at the size where it should be split.
-- VLAN and multicast table reads by software pause header lookups for a few
-  cycles. FDB commands, learning and aging never do.
-- A lookup hit recorded in the cycle in which aging removes the entry does not
-  save the entry (the header is still forwarded with it).
-- Stream filtering does not rewrite DEI of yellow frames, has no wildcard
-  filters and does not block a stream after an oversize frame. A flood on one
-  meter commits at least 14 frames in 16 cycles, because commit leaves a gap
-  when a frame would follow one of the same meter across a refill tick.
-- Two planted faults of stream filtering survive and are waived with their
-  reasons in `dv/mutants/waivers.txt`. One of them showed that no test
-  checked a stream gate's octet limit right after reset. `psfp_gate_reset`
-  now does, but the fault has not been run against it yet.
-- Reads of the stream filter and stream gate counters have no upper bound
-  while a filtering outcome arrives in every cycle.
-- Time to close can read low in a cycle that a pending change cuts short or
-  stretches, and an entry shorter than 32 cycles (after truncation by the
-  cycle time) can delay the next change. Both are limits stated with their
-  reasons in `doc/interface.rst` ("Schedule" and "Time to close").
-- Stream gate lists are kept in flops (about 151,000) rather than in RAM
-  banks, and `bj_gate_list.sv` is at the size where it should be split.
+  reason there, and stay in the suite: `gate_accuracy` (one first start a
+  cycle late on the 256-entry list of port 2, not traced), `psfp_errored`
+  (a 17-octet untagged runt on a filtered stream; the model is the suspect),
+  `tb_bm_cell_wait` (the wait for a pre-allocated cell passes its stated 27
+  cycles, 28 at the first failure and up to 102 over all phases, not traced),
+  and the cut-through tests `ct_fcs_stomp`, `ct_ring_free` and `ct_runt`.
+- Cut-through: `ct_runt` (R2) counts 80 frames in `COMMIT_COUNT[0]` where the
+  model expects 100, because about 20 runts at 25 and 10 Gb/s leave stomped
+  but are counted as receive-error drops. The reference model treats the
+  16-cycle enqueue guard as counting every copy to the egress, while the
+  specification now counts express copies only, so it accepts either outcome
+  where the two differ. A claimed side starts no stored express frame until
+  the claimed frame's last cell has been read. A stream gate's octet limit is
+  checked only at the end record, so a cut-through frame over it is counted
+  as discarded by stream filtering but sent.
+- The transmit sides do not drive the buffer manager's urgent read flag
+  (`rd_urgent_i` is tied low in `bj_tsn_switch`), so at 25 Gb/s in aligned
+  storms the first frame read of a side can come back late at frame start
+  (`tb_bm_storm` models the transmit rules and passes at its seed, but fails
+  by 0.9 cycles at seed 3). A hard frame-start bound needs deeper staging
+  (`doc/buffer_manager.rst`). The cut-through reader shares the express read
+  stream, which the bank bounds do not account for.
+- The header FIFO wait of a preemptable receive context has no hard bound;
+  express contexts have one.
+- `bj_gate_list.sv` is still about 720 lines. Time to close can read low in a
+  cycle that a pending change cuts short or stretches, and an entry shorter
+  than 32 cycles (after truncation by the cycle time) can delay the next
+  change; both limits are stated in `doc/interface.rst`. The stream gate
+  copy-back times given there are worked out, not measured.
 - Stream filtering does not rewrite DEI of yellow frames and has no wildcard
-  filters. A flood on one
-  meter commits at least 14 frames in 16 cycles, because commit leaves a gap
-  when a frame would follow one of the same meter across a refill tick.
-- Two planted faults of stream filtering survive and are waived with their
-  reasons in `dv/mutants/waivers.txt`. One of them shows that no test checks
-  a stream gate's octet limit right after reset.
-- Time to close can read low during a stretched last cycle (cycle time
-  extension), and an entry shorter than about 12 cycles after truncation
-  delays the next change.
-- Timing of the current RTL is measured for the queue manager only: the other
-  unit synthesis runs did not finish, and no other unit meets a figure until
-  they do. The buffer manager's read and write ready signals are combinational from
-  the requests across units. Nothing has been placed and routed at full size.
-- The planted faults of the gate engine (M41 to M46, run against
-  `tb_time_gate`) and of transmission selection, length-aware gating and the
-  shaper (M47 to M50, run against `tb_tx_port_net`) are drawn but not run
-  yet. M47 looks equivalent (at a time to close of exactly 32 ns both
-  branches give a zero margin), and M49 changes the second line of an
-  assertion rather than the design. The faults of the statistics RAMs are not
-  drawn yet. CI takes longer than its half-hour aim (the top-level testbench build alone takes about 17 minutes and `make elab`
-  9 minutes on 8 cores).
+  filters. A flood on one meter commits at least 14 frames in 16 cycles.
+- Planted faults: two stream filtering survivors are waived with their
+  reasons in `dv/mutants/waivers.txt`. One showed that no test checked a
+  stream gate's octet limit right after reset; `psfp_gate_reset` now does,
+  but the fault has not been run against it. No faults are drawn yet for the
+  statistics RAMs and the cut-through units.
+- Timing: the whole switch was synthesized only on the RTL before the queue
+  manager's RAM change and cut-through (`doc/timing.rst`). Of the current
+  RTL the queue manager meets timing after buffering (474 ps) and the buffer
+  manager misses by 3 ps before buffering; other units are not measured.
+  Nothing has been placed and routed at full size (`make pnr` is not written).
+- The proofs of `make formal` cover single units: read counts, bank wait
+  bounds, one bank's free list and the selection rules. Cell ownership across
+  units, queue order, the express bound end to end and the gate engine's
+  cycle-boundary rule are not proved, and `make coverage` is not written.
 - Multicast is limited to one queued copy per cycle for the whole switch.
   Longer bursts are dropped at receive as `RX_DROP_COMMIT_FULL`.
 - Under overload the buffer manager tends to admit frames and then truncate
@@ -202,4 +182,3 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   uses a stricter pool than admission.
 - At 65-octet frames a transmit side needs 8 cycles a frame against a wire time
   of 8.7 at 25 Gb/s, so one more cycle in that path would break line rate.
-- The formal proofs, coverage and layout targets are not written yet.
