@@ -44,7 +44,7 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
      - Cut-through needs the context's count of frames awaiting commit to be
        zero, and every egress idle with empty express queues.
      - ``tb_commit`` (a frame cuts through exactly when every condition
-       holds, pending count included). Top level: not run yet
+       holds, pending count included), ``ct_order``, ``ct_cond_pending``
    * - DR4
      - major
      - After a time step, 72 lists queue on one divider and lists with 32-cycle
@@ -68,7 +68,8 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
      - The header is the first 32 octets, sent at the second beat.
        Cut-through readers take beats from a ring in the ingress context.
      - Header at the second beat and the ring of the progress record:
-       ``tb_rx_adapter``. Slow-port latency at the top level: not run yet
+       ``tb_rx_adapter``. Latency per speed pair: ``ct_latency``, ``ct_slow``,
+       ``ct_ring_free``
    * - DR7
      - critical
      - A broadcast cell read in consecutive slots gets stale counts from the
@@ -103,7 +104,9 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
        read, so the cell is never freed.
      - The reader issues the normal count update for every cell it finishes,
        in the cell's bank slot, after the cell's write.
-     - Not built (cut-through)
+     - ``tb_tx_ct`` (every cell read once, after its write),
+       ``ct_ring_free`` (``FREE_CELLS`` back to idle after a long run of
+       1 Gb/s cut-through frames)
    * - R2
      - critical
      - A runt that cut through has a descriptor but no cell, and its head cell
@@ -111,7 +114,8 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
      - Once the header is sent, the frame always writes its head cell, flagged
        last and in error for a runt.
      - ``tb_rx_adapter`` (runts, and the progress record ending a runt with
-       ``err``), ``errors``. Cut-through runt at the top level: not run yet
+       ``err``), ``errors``, ``tb_tx_ct`` (runt stomped), ``ct_runt`` (fails
+       on a commit counter, see the known issues)
    * - R3
      - major
      - After a reset in mid-frame the MAC delivers the tail, which the switch
@@ -141,4 +145,5 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
        treats length zero as a maximum-size frame.
      - Selection part: ``tb_tx_port_net`` (unknown length checked as 9,216
        octets). Decision part: ``tb_commit`` (no port is claimed again
-       within 16 cycles of an enqueue to it). Top level: not run yet
+       within 16 cycles of an express enqueue to it). Top level:
+       ``ct_two_claims``
