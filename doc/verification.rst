@@ -520,32 +520,36 @@ Ten cut-through tests passed on the merged design from the start
 ``ct_order``, ``ct_reset`` and ``ct_two_claims``). Of the seven that failed,
 one is a design failure and six were traced to the testbench:
 
-* ``ct_ring_free`` starts 2 of its 160 copies at 1 to 1 Gb/s 65 and 66
-  cycles after their first beat in, above the 64-cycle target. The "Latency"
-  section of the specification gives 65 cycles for its unit testbench.
+* ``ct_ring_free`` started 2 of its 160 copies at 1 to 1 Gb/s 65 and 66
+  cycles after their first beat in. A cut-through entry now starts the cycle
+  after it reaches the front of its queue, with its length check in a lane of
+  its own, and the worst copy starts at 63.
 * ``ct_latency``, ``ct_slow`` and ``ct_fcs_stomp`` had frames stored behind a
   preemptable frame that their ingress had just sent to the same egress. The
-  16-cycle guard of the decision counts every copy enqueued to the egress,
-  preemptable ones included, and the model only counted express copies. It
-  now predicts "either" when such an enqueue may fall in the guard, with 8
-  more cycles while that frame's end is only estimated, and
+  16-cycle guard of the decision counted every copy enqueued to the egress.
+  It now counts only copies of express classes, as the specification says.
+  The model still treats a preemptable enqueue inside the guard as leaving
+  the outcome open ("either"), which is looser than the specification, and
   ``ct_fcs_stomp`` asks for 6 of its 12 failing frames to cut through rather
-  than all of them. ``ct_latency`` runs 20 rounds instead of 12, so that at
-  least 40 frames are still predicted to cut through.
+  than all of them. ``ct_latency`` runs 20 rounds, so that at least 40
+  frames are predicted to cut through.
 * ``ct_cond_queued`` sent its class 2 frame before its gate list ran, while
   every gate is open, so the frame left at once. It now starts at the list's
   base time.
 * ``ct_runt`` expected the transmitted runts in ``TX_BROADCAST``, because the
   statistics model added a frame below 64 octets to the size bucket before
-  the first. Such a frame is in no bucket.
+  the first. Such a frame is in no bucket. It still fails: ``COMMIT_COUNT[0]``
+  reads 80 where the model expects 100, because about 20 runts at 25 and
+  10 Gb/s leave stomped but are counted as receive-error drops, while the
+  specification counts a frame that cut through as enqueued.
 * ``ct_cond_busy`` failed in a run of an earlier testbench that sent its
   second frame 170 cycles after the first, inside the first frame's guard.
   It now waits 200 cycles.
 
-With these fixes ``ct_cond_busy``, ``ct_cond_queued``, ``ct_slow``, ``ct_fcs_stomp`` and ``ct_latency`` pass. The latency bound is now checked once at the end
-of each cut-through test, so ``ct_latency`` prints the worst figure of every
-allowed speed pair even when a copy is late. Its run with seed 36
-measured these worst figures, all within the target:
+On the merged design every cut-through test but ``ct_runt`` passes. The
+latency bound is checked once at the end of each cut-through test, so every
+test prints the worst figure of each speed pair it uses. The worst over all
+tests of ``make test`` are:
 
 .. list-table::
    :header-rows: 1
@@ -553,11 +557,13 @@ measured these worst figures, all within the target:
    * - Ingress to egress
      - Worst first beat in to first beat out
    * - 25 to 25, 25 to 10, 25 to 2.5, 25 to 1 Gb/s
-     - 45, 24, 24, 24 cycles
+     - 45, 25, 26, 27 cycles
    * - 10 to 10, 10 to 2.5, 10 to 1 Gb/s
-     - 44, 26, 26 cycles
+     - 44, 23, 23 cycles
    * - 2.5 to 2.5, 2.5 to 1 Gb/s
-     - 40, 38 cycles
+     - 40, 36 cycles
+   * - 1 to 1 Gb/s
+     - 63 cycles
    * - 1 to 1 Gb/s
      - 63 cycles
 

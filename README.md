@@ -135,7 +135,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   (a 17-octet untagged runt on a filtered stream; the model is the suspect),
   `tb_bm_cell_wait` (the wait for a pre-allocated cell passes its stated 27
   cycles, 28 at the first failure and up to 102 over all phases, not traced),
-  and the cut-through tests `ct_fcs_stomp`, `ct_ring_free` and `ct_runt`.
+  and the cut-through test `ct_runt`.
 - Cut-through: `ct_runt` (R2) counts 80 frames in `COMMIT_COUNT[0]` where the
   model expects 100, because about 20 runts at 25 and 10 Gb/s leave stomped
   but are counted as receive-error drops. The reference model treats the
