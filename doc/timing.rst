@@ -305,8 +305,16 @@ The second is the link descriptor register into the same RAM's write address
 from single-port banks with registered requests, and the unit alone now
 passes with 474 ps (above). The buffered timing of the whole switch was stopped
 after buffering, before its slack was reported, because it held 8 GB while
-other builds needed the memory. The run was not repeated on the RTL of this
-round.
+other builds needed the memory.
+
+A run of the RTL with the gate engine, stream filtering, learning and the
+statistics RAMs stopped after 95 minutes of Yosys at the flow's memory check
+(``SYNTH_MEMORY_MAX_BITS``): the transmit reader's 8-row cell FIFO, 5,040
+bits in ``bj_fifo``, had been inferred as a memory. ``bj_fifo`` now keeps its
+slots in a packed vector, so every FIFO stays in flops. A second run, with
+the queue manager's new memories and the stream gate lists in RAM but
+without cut-through, was still in Yosys after 85 minutes when these notes
+were last changed, so no whole-switch figure of the current RTL exists.
 
 Other runs
 ----------
