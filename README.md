@@ -161,11 +161,14 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   copy-back times given there are worked out, not measured.
 - Stream filtering does not rewrite DEI of yellow frames and has no wildcard
   filters. A flood on one meter commits at least 14 frames in 16 cycles.
-- Planted faults: two stream filtering survivors are waived with their
-  reasons in `dv/mutants/waivers.txt`. One showed that no test checked a
-  stream gate's octet limit right after reset; `psfp_gate_reset` now does,
-  but the fault has not been run against it. No faults are drawn yet for the
-  statistics RAMs and the cut-through units.
+- Planted faults: three survivors are waived with their reasons in
+  `dv/mutants/waivers.txt`, one more than the two the requirements allow.
+  M39 (a stream gate's octet count after reset) should be caught by
+  `psfp_gate_reset`, which has not been run against it. M46 shows that no
+  test reads the gate engine's config error flag right after reset, and M45
+  changes an error output only in the cycle after reset. Rows M22 and M29
+  left the table because their lines are gone. No faults are drawn yet for
+  the statistics RAMs and the cut-through units.
 - Timing: the whole switch was synthesized only on the RTL before the queue
   manager's RAM change and cut-through (`doc/timing.rst`). Of the current
   RTL the queue manager meets timing after buffering (474 ps) and the buffer
