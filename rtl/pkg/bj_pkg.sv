@@ -628,9 +628,9 @@ package bj_pkg;
     bj_ct_beat_t [CT_RING_BEATS-1:0] ring;
   } bj_ct_prog_t;
 
-  // Cut-through decision to one egress port, a one-cycle pulse from commit in
-  // the cycle its copy is enqueued. The port's express side is claimed until
-  // that frame's last beat has left. max_sdu is the frame's limit; a longer
+  // Cut-through decision to one egress port, a one-cycle pulse from commit
+  // with the queue manager's answer, for an accepted copy only. The port's
+  // express side is claimed until that frame's last beat has left. max_sdu is the frame's limit; a longer
   // frame is stomped.
   typedef struct packed {
     logic              valid;
