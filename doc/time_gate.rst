@@ -47,8 +47,10 @@ admin bank in place, and at the change time the operational select flips.
 We then copy the new operational bank back into the other one, so both banks
 hold the new list and the admin copy reads as written. The copy takes one row
 a cycle when the read port is free. ``bj_gate_store`` holds the banks' read
-arbitration, the table access and the copy-back, and ``bj_gate_hold`` the
-advance walker and the hold counts described below.
+arbitration, the table access and the copy-back, ``bj_gate_hold`` the
+advance walker and the hold counts described below, and ``bj_gate_regs`` the
+list's register window with the admin parameters and the checks of a
+``CONFIG_CHANGE`` write.
 
 A port list keeps its banks in two ``bj_ram_tp`` of its own, one read a
 cycle each. A stream gate list has only 32 rows of 37 bits per bank, so 16

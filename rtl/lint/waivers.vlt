@@ -10,6 +10,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/bj_tsn_switch.sv" -match "*'exp_elig
 // Gate lists share one walker, pass and list unit between port gates and stream gates, and each kind leaves some of their outputs unused
 lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_gate_list.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_gate_hold.sv"
+// A list window merges whole words but keeps only its fields, and the running list's hold advance has no register
+lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_gate_regs.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_time_gate.sv" -match "*'tick'*"
 // Port lists keep their own RAMs and leave the group RAM port open, and a list with its own RAMs ignores that port's inputs
 lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_time_gate.sv" -match "*'ext_*"

@@ -7,8 +7,8 @@
 // the admin copy reads as it was written. A config change runs the close
 // offset passes (port lists), asks the shared calculator for the change time
 // and hands it to the walkers. Port lists add the hold walker (bj_gate_hold)
-// and a time to close unit. Stream gate lists keep their banks in a RAM
-// shared with other lists (SHARED).
+// and a time to close unit. The register window is in bj_gate_regs. Stream
+// gate lists keep their banks in a RAM shared with other lists (SHARED).
 module bj_gate_list
   import bj_pkg::*;
   import bj_gate_pkg::*;
@@ -74,29 +74,6 @@ module bj_gate_list
   localparam int RdAdvance = 2;
   localparam int RdPass = 3;
 
-  // Register offsets in words
-  localparam int RegCtrl = 0;
-  localparam int RegAdminStates = 1;
-  localparam int RegAdminLength = 2;
-  localparam int RegAdminCycle = 3;
-  localparam int RegAdminExt = 4;
-  localparam int RegAdminBaseNs = 5;
-  localparam int RegAdminBaseSecLo = 6;
-  localparam int RegAdminBaseSecHi = 7;
-  localparam int RegStatus = 8;
-  localparam int RegOperStates = 9;
-  localparam int RegOperLength = 10;
-  localparam int RegOperCycle = 11;
-  localparam int RegChangeNs = 12;
-  localparam int RegChangeSecLo = 13;
-  localparam int RegChangeSecHi = 14;
-  localparam int RegHoldAdvance = 15;
-  localparam int RegOperExt = 16;
-  localparam int RegOperBaseNs = 17;
-  localparam int RegOperBaseSecLo = 18;
-  localparam int RegOperBaseSecHi = 19;
-  localparam int RegOperEntry = 20;
-
   localparam logic [StateW-1:0] AdminStatesReset = PORT ? '1 : StateW'(1);
 
   typedef enum logic [2:0] {
@@ -120,6 +97,8 @@ module bj_gate_list
   // Control and parameters
   logic enable_q;
   logic [StateW-1:0] admin_states_q;
+  logic [LenW-1:0] admin_len;
+  bj_gate_admin_t admin_fields;
   params_t admin_q;
   params_t pend_q;
   params_t oper_q;
@@ -145,10 +124,6 @@ module bj_gate_list
   // Copy-back and initialization
   logic copy_q;
   logic init_done;
-
-  // Register response
-  logic [31:0] reg_rdata_q;
-  logic reg_err_q;
 
   // RAM ports
   logic [1:0][RowW-1:0] ram_rdata;
@@ -205,71 +180,14 @@ module bj_gate_list
   assign main_swap = main_fire_swap;
   assign real_swap = main_swap && !self_pend_q;
 
-  // Register writes
-  function automatic logic [31:0] merge(input logic [31:0] old, input bj_list_reg_req_t req);
-    logic [31:0] value;
-    for (int b = 0; b < 4; b++) value[8*b+:8] = req.strb[b] ? req.wdata[8*b+:8] : old[8*b+:8];
-    return value;
-  endfunction
-
-  logic reg_wr;
-  logic [31:0] ctrl_new;
-  logic ctrl_request;
-  logic ctrl_refused;
+  // Registers
+  logic ctrl_accept;
   logic ctrl_bad;
-  logic base_ns_bad;
-  logic wr_known;
-
-  assign reg_wr = reg_req_i.wr;
-  assign ctrl_new = merge({30'd0, 1'b0, enable_q}, reg_req_i);
-  assign ctrl_request = reg_wr && reg_req_i.offset == REG_OFFSET_W'(RegCtrl) && ctrl_new[1] &&
-      ctrl_new[0];
-  assign ctrl_refused = ctrl_request && (locked || !init_done);
-  assign ctrl_bad = admin_q.len == '0 || 32'(admin_q.len) > ENTRIES || admin_q.cycle == '0;
-  assign base_ns_bad = merge(admin_q.base_ns, reg_req_i) >= NS_PER_SEC;
-
-  always_comb begin
-    wr_known = 1'b1;
-    unique case (32'(reg_req_i.offset))
-      RegCtrl: wr_known = !ctrl_refused;
-      RegAdminStates, RegAdminLength, RegAdminCycle, RegAdminExt, RegAdminBaseSecLo,
-          RegAdminBaseSecHi, RegStatus:
-      wr_known = 1'b1;
-      RegAdminBaseNs: wr_known = !base_ns_bad;
-      RegHoldAdvance: wr_known = PORT;
-      default: wr_known = 1'b0;
-    endcase
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enable_q       <= 1'b0;
-      admin_states_q <= AdminStatesReset;
-      admin_q        <= '0;
-    end else if (reg_wr && wr_known) begin
-      unique case (32'(reg_req_i.offset))
-        RegCtrl: enable_q <= ctrl_new[0];
-        RegAdminStates: admin_states_q <= StateW'(merge(32'(admin_states_q), reg_req_i));
-        RegAdminLength: admin_q.len <= LenW'(merge(32'(admin_q.len), reg_req_i));
-        RegAdminCycle: admin_q.cycle <= merge(admin_q.cycle, reg_req_i);
-        RegAdminExt: admin_q.ext <= merge(admin_q.ext, reg_req_i);
-        RegAdminBaseNs: admin_q.base_ns <= merge(admin_q.base_ns, reg_req_i);
-        RegAdminBaseSecLo: admin_q.base_sec[31:0] <= merge(admin_q.base_sec[31:0], reg_req_i);
-        RegAdminBaseSecHi: begin
-          admin_q.base_sec[SEC_W-1:32] <= 16'(merge(32'(admin_q.base_sec[SEC_W-1:32]), reg_req_i));
-        end
-        RegHoldAdvance: admin_q.advance <= 31'(merge(32'(admin_q.advance), reg_req_i));
-        default: ;
-      endcase
-    end
-  end
-
-  // Register reads
-  logic [31:0] status_word;
-  logic [31:0] rd_word;
+  logic err_clear;
+  bj_gate_admin_t oper_fields;
+  logic [GATE_STATUS_W-1:0] status_word;
 
   assign status_word = {
-    26'd0,
     phase_q == PhasePend && !cancel_q,
     PORT && hold_q,
     locked,
@@ -279,52 +197,48 @@ module bj_gate_list
   };
 
   always_comb begin
-    rd_word = '0;
-    unique case (32'(reg_req_i.offset))
-      RegCtrl: rd_word = {31'd0, enable_q};
-      RegAdminStates: rd_word = 32'(admin_states_q);
-      RegAdminLength: rd_word = 32'(admin_q.len);
-      RegAdminCycle: rd_word = admin_q.cycle;
-      RegAdminExt: rd_word = admin_q.ext;
-      RegAdminBaseNs: rd_word = admin_q.base_ns;
-      RegAdminBaseSecLo: rd_word = admin_q.base_sec[31:0];
-      RegAdminBaseSecHi: rd_word = 32'(admin_q.base_sec[SEC_W-1:32]);
-      RegStatus: rd_word = status_word;
-      RegOperStates: rd_word = 32'(state_q);
-      RegOperLength: rd_word = 32'(oper_q.len);
-      RegOperCycle: rd_word = oper_q.cycle;
-      RegChangeNs: rd_word = change_ns_q;
-      RegChangeSecLo: rd_word = change_sec_q[31:0];
-      RegChangeSecHi: rd_word = 32'(change_sec_q[SEC_W-1:32]);
-      RegHoldAdvance: rd_word = 32'(admin_q.advance);
-      RegOperExt: rd_word = oper_q.ext;
-      RegOperBaseNs: rd_word = oper_q.base_ns;
-      RegOperBaseSecLo: rd_word = oper_q.base_sec[31:0];
-      RegOperBaseSecHi: rd_word = 32'(oper_q.base_sec[SEC_W-1:32]);
-      RegOperEntry: rd_word = 32'(main_idx);
-      default: rd_word = '0;
-    endcase
+    admin_q          = '0;
+    admin_q.len      = admin_len;
+    admin_q.cycle    = admin_fields.cycle;
+    admin_q.ext      = admin_fields.ext;
+    admin_q.base_ns  = admin_fields.base_ns;
+    admin_q.base_sec = admin_fields.base_sec;
+    admin_q.advance  = admin_fields.advance;
+
+    oper_fields          = '0;
+    oper_fields.cycle    = oper_q.cycle;
+    oper_fields.ext      = oper_q.ext;
+    oper_fields.base_ns  = oper_q.base_ns;
+    oper_fields.base_sec = oper_q.base_sec;
+    oper_fields.advance  = oper_q.advance;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reg_rdata_q <= '0;
-      reg_err_q   <= 1'b0;
-    end else begin
-      reg_rdata_q <= '0;
-      reg_err_q   <= 1'b0;
-      if (reg_req_i.rd) begin
-        reg_err_q   <= !PORT && reg_req_i.offset > REG_OFFSET_W'(RegChangeSecHi) ||
-            reg_req_i.offset > REG_OFFSET_W'(RegOperEntry);
-        reg_rdata_q <= rd_word;
-      end else if (reg_wr) begin
-        reg_err_q <= !wr_known;
-      end
-    end
-  end
-
-  assign reg_rdata_o = reg_rdata_q;
-  assign reg_err_o   = reg_err_q;
+  bj_gate_regs #(
+      .PORT   (PORT),
+      .ENTRIES(ENTRIES)
+  ) u_regs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .reg_req_i     (reg_req_i),
+      .reg_rdata_o   (reg_rdata_o),
+      .reg_err_o     (reg_err_o),
+      .locked_i      (locked),
+      .init_done_i   (init_done),
+      .enable_o      (enable_q),
+      .admin_states_o(admin_states_q),
+      .admin_len_o   (admin_len),
+      .admin_o       (admin_fields),
+      .request_o     (ctrl_accept),
+      .request_bad_o (ctrl_bad),
+      .err_clear_o   (err_clear),
+      .status_i      (status_word),
+      .oper_states_i (state_q),
+      .oper_len_i    (oper_q.len),
+      .oper_i        (oper_fields),
+      .change_ns_i   (change_ns_q),
+      .change_sec_i  (change_sec_q),
+      .oper_entry_i  (main_idx)
+  );
 
   // Config change
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -357,13 +271,10 @@ module bj_gate_list
       cct_advance_q    <= cct_q - (self_pend_q ? bj_lin_t'(oper_q.advance) : bj_lin_t'(pend_q.advance)) +
           (shift_i ? shift_lin_i : '0);
 
-      if (reg_wr && 32'(reg_req_i.offset) == RegStatus && reg_req_i.strb[0] &&
-          reg_req_i.wdata[2]) begin
-        config_err_q <= 1'b0;
-      end
+      if (err_clear) config_err_q <= 1'b0;
 
       // Request
-      if (ctrl_request && !ctrl_refused) begin
+      if (ctrl_accept) begin
         if (ctrl_bad) begin
           config_err_q     <= 1'b1;
           config_err_evt_q <= 1'b1;
@@ -443,7 +354,7 @@ module bj_gate_list
     end
   end
 
-  assign pass_start = ctrl_request && !ctrl_refused && !ctrl_bad && PORT;
+  assign pass_start = ctrl_accept && !ctrl_bad && PORT;
 
   // Calculator jobs
   always_comb begin

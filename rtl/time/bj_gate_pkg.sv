@@ -37,6 +37,17 @@ package bj_gate_pkg;
     logic [INTERVAL_W-1:0] interval;
   } bj_sgate_row_t;
 
+  // Admin parameters of a list as written, also kept for the running list
+  typedef struct packed {
+    logic [31:0]      cycle;
+    logic [31:0]      ext;
+    logic [NS_W-1:0]  base_ns;
+    logic [SEC_W-1:0] base_sec;
+    logic [30:0]      advance;
+  } bj_gate_admin_t;
+
+  localparam int GATE_STATUS_W = 6;
+
   // Register access of one list, word offset within its window
   typedef struct packed {
     logic                    wr;

@@ -342,6 +342,7 @@ module bj_gate_store
   `BJ_ASSERT(StoreTableWriteNotOper, tbl_req_i.valid && tbl_req_i.write |-> !tbl_req_i.oper)
   `BJ_ASSERT(StoreOneTableRequest, tbl_req_i.valid |-> !tbl_rd_q && !tbl_data_q && !tbl_wr_q)
   `BJ_ASSERT(StoreOneWriteSource, $onehot0({tbl_we, pass_we_i, copy_we}))
+  `BJ_ASSERT(StoreErrWithAnswer, tbl_err_o |-> tbl_done_o)
   `BJ_ASSERT_KNOWN(StoreGntKnown, gnt)
 
 endmodule

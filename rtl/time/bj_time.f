@@ -8,5 +8,6 @@ rtl/time/bj_gate_ttc.sv
 rtl/time/bj_gate_store.sv
 rtl/time/bj_gate_hold.sv
 rtl/time/bj_gate_bank.sv
+rtl/time/bj_gate_regs.sv
 rtl/time/bj_gate_list.sv
 rtl/time/bj_time_gate.sv

@@ -566,6 +566,15 @@ module tb_time_gate;
     end
   end
 
+  // No error from reset until the first request that should fail
+  bit errors_allowed = 1'b0;
+  always @(negedge clk) begin
+    if (rst_n && !errors_allowed) begin
+      if (evt.config_err) $fatal(1, "cycle %0d: config_err pulse with no request", cycle);
+      if (tbl_rsp_valid && tbl_rsp.err) $fatal(1, "cycle %0d: table error with no request", cycle);
+    end
+  end
+
   // Table responses stay zero between answers
   always @(negedge clk) begin
     if (rst_n && !tbl_rsp_valid && tbl_rsp != '0) $fatal(1, "table response not zero while idle");
@@ -903,6 +912,12 @@ module tb_time_gate;
       init_cycles++;
     end
     if (init_cycles > INIT_CYCLES_MAX) $fatal(1, "initialization took %0d cycles", init_cycles);
+
+    // Status after reset
+    for (int l = 0; l < NumLists; l++) begin
+      reg_read(list_base(l) + 32, rd);
+      if (rd != 0) $fatal(1, "list %0d GATE_STATUS 0x%0h after reset", l, rd);
+    end
     ctl.set = 1'b1;
     ctl.set_value = '{sec: 48'd1000, ns: 32'd0, frac: 16'd0};
     @(negedge clk);
@@ -923,6 +938,7 @@ module tb_time_gate;
     reg_read(32'h303C, rd, 1'b1);
     reg_write(32'h2014, 1_000_000_000, 1'b1);
     reg_write(32'h2400, int'(Lead));
+    errors_allowed = 1'b1;
     reg_write(32'h2000, 3);
     repeat (4) @(negedge clk);
     reg_read(32'h2020, rd);
