@@ -202,7 +202,13 @@ passed with about 16 million checks, 77 swaps and two steps (the longest took
 failed on a Set-And-Hold entry due in the same cycle as a restart (port 7,
 1 ns entry before the restart after a step). The walker now handles that case
 as described under hold and release, and the full run (seed 1) passes with
-18,677,489 checks, 6,507 hold edges, 77 swaps and two steps.
+18,750,137 checks, 6,507 hold edges, 77 swaps and two steps.
+
+From reset until its first request that must fail, the testbench also
+requires ``config_err`` and the table error to stay low in every cycle, and
+after initialization it reads ``GATE_STATUS`` of all 72 lists, which must be
+0. ``bj_gate_store`` asserts that a table error is raised only with its
+answer. A reset value of 1 on either error flag fails the run.
 
 Known limits
 ------------

@@ -108,7 +108,7 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Cut-through latency, 2.5 to 2.5, 2.5 to 1 Gb/s | 64 cycles | 40, 36 cycles worst | `ct_latency`, `ct_slow` |
 | Cut-through latency, 1 to 1 Gb/s | 64 cycles | 63 cycles worst | `ct_ring_free`, `ct_latency`, `ct_slow` |
 | Gate accuracy, engine | first cycle at or after the time | every change exact: 20,590 port gate changes, 6,507 hold edges, 173,830 stream gate changes, 10.9 M time-to-close checks over lists of 1, 2, 256 and random lengths with 32-cycle intervals, 77 swaps and 2 steps | `tb_time_gate` (`make build/unit/tb_time_gate/Vtb_time_gate`) |
-| Gate accuracy, top level | first cycle at or after the time | 101 hold edges and 43 first starts exact across swaps (`gate_swap_past`); 156 openings exact on ports 0 and 1, one start a cycle late on the 256-entry list (see known issues) | `gate_accuracy` |
+| Gate accuracy, top level | first cycle at or after the time | 101 hold edges and 43 first starts exact across swaps (`gate_swap_past`); 156 openings exact on ports 0 and 1, one start a cycle late on the 256-entry list, where the gate and the selection are exact and the first beat is late (see known issues) | `gate_accuracy` |
 
 The throughput window is 200,000 cycles after warm-up, with every egress
 behind a standing queue so that store-and-forward latency does not show as
@@ -130,8 +130,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 ## Known issues
 
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
-  reason there, and stay in the suite: `gate_accuracy` (one first start a
-  cycle late on the 256-entry list of port 2, not traced), `psfp_errored`
+  reason there, and stay in the suite: `gate_accuracy` (a preemptable
+  frame selected at its gate opening together with an express frame offers
+  its first beat a cycle late, in the transmit staging), `psfp_errored`
   (a 17-octet untagged runt on a filtered stream; the model is the suspect),
   `tb_bm_cell_wait` (the wait for a pre-allocated cell passes its stated 27
   cycles, 28 at the first failure and up to 102 over all phases, not traced),
@@ -154,19 +155,21 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   stream, which the bank bounds do not account for.
 - The header FIFO wait of a preemptable receive context has no hard bound;
   express contexts have one.
-- `bj_gate_list.sv` is still about 720 lines. Time to close can read low in a
-  cycle that a pending change cuts short or stretches, and an entry shorter
-  than 32 cycles (after truncation by the cycle time) can delay the next
-  change; both limits are stated in `doc/interface.rst`. The stream gate
-  copy-back times given there are worked out, not measured.
+- Time to close can read low in a cycle that a pending change cuts short or
+  stretches, and an entry shorter than 32 cycles (after truncation by the
+  cycle time) can delay the next change. Both limits are stated in
+  `doc/interface.rst`. The stream gate copy-back times given there are
+  worked out, not measured.
 - Stream filtering does not rewrite DEI of yellow frames and has no wildcard
   filters. A flood on one meter commits at least 14 frames in 16 cycles.
 - Planted faults: three survivors are waived with their reasons in
   `dv/mutants/waivers.txt`, one more than the two the requirements allow.
   M39 (a stream gate's octet count after reset) should be caught by
-  `psfp_gate_reset`, which has not been run against it. M46 shows that no
-  test reads the gate engine's config error flag right after reset, and M45
-  changes an error output only in the cycle after reset. Rows M22 and M29
+  `psfp_gate_reset`, which has not been run against it. M45 and M46 change
+  the reset value of the gate engine's error flags. `tb_time_gate` now reads
+  every list's status after reset and asserts that a table error comes only
+  with its answer, and both faults failed it when applied by hand. Their
+  waivers stay until the planted-fault run is repeated. Rows M22 and M29
   left the table because their lines are gone. No faults are drawn yet for
   the statistics RAMs and the cut-through units.
 - Timing: the whole switch was synthesized only on the RTL before the queue
