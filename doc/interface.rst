@@ -529,6 +529,10 @@ frame is, from these header fields:
    * - TAGGED
      - 1 for a VID-tagged frame, 0 for an untagged or priority-tagged one
 
+Octets past the end of a short frame read as zero in the tuple. A C-tagged
+frame of 17 octets therefore has the EtherType octet 16 followed by 0x00, and
+is identified like any other frame (it is a runt, so it is then discarded).
+
 Stream identification
 ~~~~~~~~~~~~~~~~~~~~~
 
