@@ -609,22 +609,27 @@ package bj_pkg;
     bj_cell_t addr;
   } bj_ct_beat_t;
 
-  // Progress of the frame an express receive context is writing, every
-  // cycle. Beat n of the frame (from 0) sits in ring slot n mod
-  // CT_RING_BEATS while beats - CT_RING_BEATS <= n < beats. cells counts the
-  // frame's cells whose bank write has completed. done marks the last beat
-  // received, and err with done marks a frame that must leave stomped
+  // State of the frame an express receive context is writing. cells counts
+  // the frame's cells whose bank write has completed. done marks the last
+  // beat received, and err with done marks a frame that must leave stomped
   // (tuser, FCS, runt, truncated or oversize). settled marks every cell of
   // every earlier frame of the context written (of every frame, while active
   // is low).
   typedef struct packed {
-    logic                            active;
-    logic [TAG_W-1:0]                tag;
-    logic [BEAT_IDX_W-1:0]           beats;
-    logic [FRAME_CELLS_W-1:0]        cells;
-    logic                            done;
-    logic                            err;
-    logic                            settled;
+    logic                     active;
+    logic [TAG_W-1:0]         tag;
+    logic [BEAT_IDX_W-1:0]    beats;
+    logic [FRAME_CELLS_W-1:0] cells;
+    logic                     done;
+    logic                     err;
+    logic                     settled;
+  } bj_ct_count_t;
+
+  // Progress record of an express receive context, every cycle. Beat n of
+  // the frame (from 0) sits in ring slot n mod CT_RING_BEATS while
+  // beats - CT_RING_BEATS <= n < beats.
+  typedef struct packed {
+    bj_ct_count_t                    count;
     bj_ct_beat_t [CT_RING_BEATS-1:0] ring;
   } bj_ct_prog_t;
 

@@ -557,13 +557,7 @@ module bj_rx_context
 
     // Zeroed field by field, the record is too wide for one replication
     always_comb begin
-      ct_prog_o.active = 1'b0;
-      ct_prog_o.tag    = '0;
-      ct_prog_o.beats  = '0;
-      ct_prog_o.cells  = '0;
-      ct_prog_o.done   = 1'b0;
-      ct_prog_o.err    = 1'b0;
-      ct_prog_o.settled = 1'b0;
+      ct_prog_o.count = '0;
       for (int i = 0; i < CT_RING_BEATS; i++) ct_prog_o.ring[i] = '0;
     end
   end

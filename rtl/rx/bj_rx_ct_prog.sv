@@ -106,14 +106,14 @@ module bj_rx_ct_prog
   end
 
   always_comb begin
-    prog_o.active = active_q;
-    prog_o.tag    = tag_q;
-    prog_o.beats  = beats_q;
-    prog_o.cells  = cells_q;
-    prog_o.done   = done_q;
-    prog_o.err    = err_q;
-    prog_o.settled = settled_q;
-    prog_o.ring   = ring_q;
+    prog_o.count.active  = active_q;
+    prog_o.count.tag     = tag_q;
+    prog_o.count.beats   = beats_q;
+    prog_o.count.cells   = cells_q;
+    prog_o.count.done    = done_q;
+    prog_o.count.err     = err_q;
+    prog_o.count.settled = settled_q;
+    prog_o.ring          = ring_q;
   end
 
   `BJ_ASSERT(StartIsBeat, start_i |-> beat_i)

@@ -59,16 +59,6 @@ module bj_tx_ct_reader
     logic     first;
   } beat_entry_t;
 
-  typedef struct packed {
-    logic                     active;
-    logic [TAG_W-1:0]         tag;
-    logic [BEAT_IDX_W-1:0]    beats;
-    logic [FRAME_CELLS_W-1:0] cells;
-    logic                     done;
-    logic                     err;
-    logic                     settled;
-  } record_t;
-
   // Lead in beats before the first beat is offered
   function automatic logic [BEAT_IDX_W-1:0] lead_of(input bj_speed_e speed);
     case (speed)
@@ -96,7 +86,7 @@ module bj_tx_ct_reader
   logic [PORT_W-1:0] ingress_q;
   logic [TAG_W-1:0] tag_q;
   logic [LEN_W-1:0] max_sdu_q;
-  record_t snap_q;
+  bj_ct_count_t snap_q;
   bj_ct_beat_t fill_slot_q;
   bj_ct_beat_t fill_next_slot_q;
   logic fill_moved_q;
@@ -212,13 +202,7 @@ module bj_tx_ct_reader
       snap_q       <= '0;
       snap_valid_q <= 1'b0;
     end else begin
-      snap_q.active  <= prog_i[snap_sel].active;
-      snap_q.tag     <= prog_i[snap_sel].tag;
-      snap_q.beats   <= prog_i[snap_sel].beats;
-      snap_q.cells   <= prog_i[snap_sel].cells;
-      snap_q.done    <= prog_i[snap_sel].done;
-      snap_q.err     <= prog_i[snap_sel].err;
-      snap_q.settled <= prog_i[snap_sel].settled;
+      snap_q       <= prog_i[snap_sel].count;
       snap_valid_q   <= claim_i.valid || (track_q && !finish);
     end
   end

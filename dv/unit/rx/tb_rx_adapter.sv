@@ -428,15 +428,15 @@ module tb_rx_adapter;
   task automatic check_ct_prog();
     int beats;
     if (ct_frame == null) begin
-      check(!ct_prog.active, "progress record active before any frame");
-      check(ct_prog.settled == (ct_older_open == 0), "settled before any frame");
+      check(!ct_prog.count.active, "progress record active before any frame");
+      check(ct_prog.count.settled == (ct_older_open == 0), "settled before any frame");
       return;
     end
     beats = ct_beats.size();
-    check(ct_prog.tag == ct_frame.tag, $sformatf(
-          "progress tag %0d, want %0d", ct_prog.tag, ct_frame.tag));
-    check(ct_prog.active, $sformatf("tag %0d: progress record not active", ct_frame.tag));
-    if (ct_prog.settled) begin
+    check(ct_prog.count.tag == ct_frame.tag, $sformatf(
+          "progress tag %0d, want %0d", ct_prog.count.tag, ct_frame.tag));
+    check(ct_prog.count.active, $sformatf("tag %0d: progress record not active", ct_frame.tag));
+    if (ct_prog.count.settled) begin
       check(ct_older_open == 0, $sformatf(
             "tag %0d: settled with %0d cells of earlier frames unwritten", ct_frame.tag,
             ct_older_open));
@@ -445,11 +445,11 @@ module tb_rx_adapter;
       check(ct_older_open != 0 || ct_settle_lag < 1, $sformatf(
             "tag %0d: not settled although every earlier cell is written", ct_frame.tag));
     end
-    ct_settle_lag = !ct_prog.settled && ct_older_open == 0 ? ct_settle_lag + 1 : 0;
-    check(int'(ct_prog.beats) == beats, $sformatf(
-          "tag %0d: progress beats %0d, want %0d", ct_frame.tag, ct_prog.beats, beats));
-    check(int'(ct_prog.cells) == ct_written, $sformatf(
-          "tag %0d: progress cells %0d, want %0d", ct_frame.tag, ct_prog.cells, ct_written));
+    ct_settle_lag = !ct_prog.count.settled && ct_older_open == 0 ? ct_settle_lag + 1 : 0;
+    check(int'(ct_prog.count.beats) == beats, $sformatf(
+          "tag %0d: progress beats %0d, want %0d", ct_frame.tag, ct_prog.count.beats, beats));
+    check(int'(ct_prog.count.cells) == ct_written, $sformatf(
+          "tag %0d: progress cells %0d, want %0d", ct_frame.tag, ct_prog.count.cells, ct_written));
     check(beats - CT_RING_BEATS <= BEATS_PER_CELL * ct_written, $sformatf(
           "tag %0d: beats %0d, written cells %0d: a beat is neither in the ring nor written",
           ct_frame.tag, beats, ct_written));
@@ -460,14 +460,14 @@ module tb_rx_adapter;
             "tag %0d: ring cell of beat %0d", ct_frame.tag, n));
       ct_ring_reads++;
     end
-    if (ct_prog.done) begin
+    if (ct_prog.count.done) begin
       check(!model_store[0] || model_cur[0] != ct_frame, $sformatf(
             "tag %0d: progress done while beats are still stored", ct_frame.tag));
       check(ct_frame.cut || ct_frame.done, $sformatf(
             "tag %0d: progress done before the frame ended", ct_frame.tag));
-      check(ct_prog.err == (ct_frame.cut || ct_frame.err != RXERR_NONE), $sformatf(
-            "tag %0d: progress err %0d", ct_frame.tag, ct_prog.err));
-      if (ct_prog.err) ct_done_err++;
+      check(ct_prog.count.err == (ct_frame.cut || ct_frame.err != RXERR_NONE), $sformatf(
+            "tag %0d: progress err %0d", ct_frame.tag, ct_prog.count.err));
+      if (ct_prog.count.err) ct_done_err++;
     end
   endtask
 
@@ -543,7 +543,7 @@ module tb_rx_adapter;
 
         // End records first, so one in the cycle of its last grant fails
         if (s == 0 && end_valid[s] && ct_frame != null && end_rec[s].tag == ct_frame.tag) begin
-          check(ct_prog.done && int'(ct_prog.cells) == ct_frame.cells,
+          check(ct_prog.count.done && int'(ct_prog.count.cells) == ct_frame.cells,
                 "progress record not done at its end record");
         end
         if (end_valid[s]) begin

@@ -381,13 +381,13 @@ module tb_tx_ct
       bit settled = 1'b1;
       f = frames[shown];
       foreach (frames[i]) if (i < shown && frames[i].written < frames[i].ncells) settled = 1'b0;
-      ct_prog[InPort].active = 1'b1;
-      ct_prog[InPort].tag = f.tag;
-      ct_prog[InPort].beats = BEAT_IDX_W'(f.beats);
-      ct_prog[InPort].cells = FRAME_CELLS_W'(f.written);
-      ct_prog[InPort].done = cur != shown && done_at >= 0 && cycle >= done_at;
-      ct_prog[InPort].err = ct_prog[InPort].done && f.err;
-      ct_prog[InPort].settled = settled;
+      ct_prog[InPort].count.active = 1'b1;
+      ct_prog[InPort].count.tag = f.tag;
+      ct_prog[InPort].count.beats = BEAT_IDX_W'(f.beats);
+      ct_prog[InPort].count.cells = FRAME_CELLS_W'(f.written);
+      ct_prog[InPort].count.done = cur != shown && done_at >= 0 && cycle >= done_at;
+      ct_prog[InPort].count.err = ct_prog[InPort].count.done && f.err;
+      ct_prog[InPort].count.settled = settled;
       ct_prog[InPort].ring = ring;
     end
   endtask
