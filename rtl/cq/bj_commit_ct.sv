@@ -21,6 +21,9 @@ module bj_commit_ct
     input  bj_speed_e      [NUM_NET_PORTS-1:0]                    speed_i,
     input  logic           [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0][TTC_W-1:0] ttc_i,
     input  logic           [NUM_NET_PORTS-1:0]                    ct_idle_i,
+    // Filters and gates that can still discard a frame at its end record
+    input  logic           [  NUM_FILTERS-1:0]                    psfp_filter_hold_i,
+    input  logic           [   NUM_SGATES-1:0]                    psfp_gate_hold_i,
     // Head cells of the express headers, in the order of their results
     input  logic           [NUM_NET_PORTS-1:0]                    hdr_take_i,
     input  bj_cell_t       [NUM_NET_PORTS-1:0]                    hdr_head_i,
@@ -91,6 +94,7 @@ module bj_commit_ct
   logic [PORT_W-1:0] ingress;
   logic from_express;
   logic [NUM_NET_PORTS-1:0] port_ok;
+  logic psfp_hold;
   logic static_ok;
   bj_cell_t head;
 
@@ -112,8 +116,11 @@ module bj_commit_ct
     end
   end
 
+  assign psfp_hold = res_i.psfp &&
+      (psfp_filter_hold_i[res_i.filter] || psfp_gate_hold_i[res_i.sgate]);
+
   assign static_ok = from_express && ct_enable_i[ingress[NetW-1:0]] && res_i.drop == DROP_NONE &&
-      res_i.dest != '0 && !res_i.dest[MGMT_PORT] && !res_i.meter_en && &port_ok;
+      res_i.dest != '0 && !res_i.dest[MGMT_PORT] && !res_i.meter_en && !psfp_hold && &port_ok;
 
   // Candidate register
   logic cand_valid_q;

@@ -28,6 +28,9 @@ module bj_psfp
     output logic                            pol_valid_o,
     output bj_drop_e                        pol_drop_o,
     output bj_psfp_stat_t                   stat_o,
+    // Filters and gates whose frames must not cut through
+    output logic           [NUM_FILTERS-1:0] ct_filter_hold_o,
+    output logic           [ NUM_SGATES-1:0] ct_gate_hold_o,
     // Table bus
     input  logic                            tbl_valid_i,
     output logic                            tbl_ready_o,
@@ -212,6 +215,16 @@ module bj_psfp
     end
   end
 
+  // A filter that blocks, or may block, after an oversize frame
+  logic [NUM_FILTERS-1:0] ct_filter_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) ct_filter_hold_q <= '0;
+    else ct_filter_hold_q <= block_enable_q | blocked_q;
+  end
+
+  assign ct_filter_hold_o = ct_filter_hold_q;
+
   // Policing stage 1: maximum SDU, then the gate and meter reads
   logic q1_valid_q;
   bj_police_req_t q1_req_q;
@@ -269,6 +282,7 @@ module bj_psfp
       .len_i    (q1_req_q.len),
       .closed_i (q1_req_q.gate_closed),
       .drop_o   (gate_drop),
+      .ct_hold_o(ct_gate_hold_o),
       .reg_req_i(reg_req_i),
       .reg_rsp_o(reg_rsp_o)
   );

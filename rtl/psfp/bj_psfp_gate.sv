@@ -18,6 +18,8 @@ module bj_psfp_gate
     input  logic        [     LEN_W-1:0] len_i,
     input  logic                         closed_i,
     output logic                         drop_o,
+    // Gates whose frames must not cut through
+    output logic        [NUM_SGATES-1:0] ct_hold_o,
     // Register region
     input  bj_reg_req_t                  reg_req_i,
     output bj_reg_rsp_t                  reg_rsp_o
@@ -156,6 +158,24 @@ module bj_psfp_gate
       end
     end
   end
+
+  // A gate with an octet limit, a closure on invalid frames or a held closure
+  // can discard a frame at its end record, after a cut-through frame has
+  // started. We make such frames store and forward instead.
+  logic [NUM_SGATES-1:0] ct_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ct_hold_q <= '0;
+    end else begin
+      for (int g = 0; g < NUM_SGATES; g++) begin
+        ct_hold_q[g] <= octet_max_q[g] != '0 || close_invalid_q[g] || closed_invalid_q[g] ||
+            closed_octets_q[g];
+      end
+    end
+  end
+
+  assign ct_hold_o = ct_hold_q;
 
   // Answer one cycle after the request
   bj_reg_rsp_t rsp_q;

@@ -122,6 +122,8 @@ module bj_tsn_switch
   bj_ct_prog_t [NUM_NET_PORTS-1:0] ct_prog;
   bj_ct_claim_t [NUM_NET_PORTS-1:0] ct_claim;
   logic [NUM_NET_PORTS-1:0] ct_idle;
+  logic [NUM_FILTERS-1:0] ct_filter_hold;
+  logic [NUM_SGATES-1:0] ct_gate_hold;
   logic [NUM_NET_PORTS-1:0] ct_enable;
   logic [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0] ct_preempt;
   bj_speed_e [NUM_NET_PORTS-1:0] ct_speed;
@@ -432,6 +434,8 @@ module bj_tsn_switch
       .pol_valid_o    (pol_rsp_valid),
       .pol_drop_o     (pol_drop),
       .stat_o         (psfp_stat),
+      .ct_filter_hold_o(ct_filter_hold),
+      .ct_gate_hold_o (ct_gate_hold),
       .tbl_valid_i    (tbl_valid),
       .tbl_ready_o    (psfp_tbl_ready),
       .tbl_req_i      (tbl_req),
@@ -450,6 +454,8 @@ module bj_tsn_switch
       .speed_i         (ct_speed),
       .ttc_i           (ct_ttc),
       .ct_idle_i       (ct_idle),
+      .psfp_filter_hold_i(ct_filter_hold),
+      .psfp_gate_hold_i(ct_gate_hold),
       .hdr_take_i      (ct_hdr_take),
       .hdr_head_i      (ct_hdr_head),
       .ct_claim_o      (ct_claim),

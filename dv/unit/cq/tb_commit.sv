@@ -48,6 +48,8 @@ module tb_commit;
       .speed_i         (speed_i),
       .ttc_i           (ttc_i),
       .ct_idle_i       (ct_idle_i),
+      .psfp_filter_hold_i('0),
+      .psfp_gate_hold_i('0),
       .hdr_take_i      (hdr_take_i),
       .hdr_head_i      (hdr_head_i),
       .ct_claim_o      (ct_claim_o),

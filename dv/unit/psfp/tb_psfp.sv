@@ -57,6 +57,8 @@ module tb_psfp;
       .pol_valid_o    (pol_rsp_valid),
       .pol_drop_o     (pol_drop),
       .stat_o         (stat),
+      .ct_filter_hold_o(),
+      .ct_gate_hold_o (),
       .tbl_valid_i    (tbl_valid),
       .tbl_ready_o    (tbl_ready),
       .tbl_req_i      (tbl_req),
