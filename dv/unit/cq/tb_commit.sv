@@ -36,6 +36,8 @@ module tb_commit;
   bj_speed_e [NUM_NET_PORTS-1:0] speed_i;
   logic [NUM_NET_PORTS-1:0][NUM_CLASSES-1:0][TTC_W-1:0] ttc_i;
   logic [NUM_NET_PORTS-1:0] ct_idle_i;
+  logic [NUM_FILTERS-1:0] psfp_filter_hold_i;
+  logic [NUM_SGATES-1:0] psfp_gate_hold_i;
   logic [NUM_NET_PORTS-1:0] hdr_take_i;
   bj_cell_t [NUM_NET_PORTS-1:0] hdr_head_i;
   bj_ct_claim_t [NUM_NET_PORTS-1:0] ct_claim_o;
@@ -48,8 +50,8 @@ module tb_commit;
       .speed_i         (speed_i),
       .ttc_i           (ttc_i),
       .ct_idle_i       (ct_idle_i),
-      .psfp_filter_hold_i('0),
-      .psfp_gate_hold_i('0),
+      .psfp_filter_hold_i(psfp_filter_hold_i),
+      .psfp_gate_hold_i(psfp_gate_hold_i),
       .hdr_take_i      (hdr_take_i),
       .hdr_head_i      (hdr_head_i),
       .ct_claim_o      (ct_claim_o),
@@ -153,6 +155,7 @@ module tb_commit;
   int cuts_multi = 0;
   int cuts_bad_end = 0;
   int cut_misses = 0;
+  int psfp_held = 0;
 
   function automatic logic [TTC_W-1:0] ttc_needed(bj_speed_e speed);
     // Wire time of 9,216 octets plus 128 ns
@@ -169,6 +172,7 @@ module tb_commit;
     int i = int'(r.stream) / 2;
     if (r.stream[0] != 1'b0 || i >= NUM_NET_PORTS || !ct_enable_i[i]) return 1'b0;
     if (r.drop != DROP_NONE || r.dest == '0 || r.dest[MGMT_PORT] || r.meter_en) return 1'b0;
+    if (r.psfp && (psfp_filter_hold_i[r.filter] || psfp_gate_hold_i[r.sgate])) return 1'b0;
     for (int e = 0; e < NUM_NET_PORTS; e++) begin
       if (r.dest[e]) begin
         if (!ct_enable_i[e] || preempt_i[e][r.qclass] || speed_i[e] > speed_i[i]) return 1'b0;
@@ -217,6 +221,9 @@ module tb_commit;
       // A frame that can cut through when the egress allows it
       f.res.drop = DROP_NONE;
       f.res.meter_en = 1'b0;
+      f.res.psfp = chance(50);
+      f.res.filter = FILTER_W'($urandom);
+      f.res.sgate = SGATE_W'($urandom);
       f.res.dest = NUM_PORTS'($urandom) & NUM_PORTS'(8'hFF);
       if (chance(60)) f.res.dest = NUM_PORTS'(1) << ($urandom % NUM_NET_PORTS);
       if (f.res.dest == '0) f.res.dest = NUM_PORTS'(2);
@@ -520,6 +527,10 @@ module tb_commit;
     end
     hdr_take_i = '0;
 
+    // Filters and gates that can still discard at the end record
+    if (chance(5)) psfp_filter_hold_i[$urandom % NUM_FILTERS] ^= 1'b1;
+    if (chance(5)) psfp_gate_hold_i[$urandom % NUM_SGATES] ^= 1'b1;
+
     // Results, one per cycle in header order
     res_valid_i = 1'b0;
     res_i = bj_fwd_res_t'({$urandom, $urandom, $urandom});
@@ -532,6 +543,12 @@ module tb_commit;
       cand_stream = int'(res_i.stream);
       cand_tag = res_i.tag;
       cand_static = ct_static(res_i);
+      if (!cand_static && res_i.psfp) begin
+        bj_fwd_res_t free_res;
+        free_res = res_i;
+        free_res.psfp = 1'b0;
+        if (ct_static(free_res)) psfp_held++;
+      end
     end
 
     // End records
@@ -570,6 +587,8 @@ module tb_commit;
     speed_i = '{default: SPEED_25G};
     ttc_i = '1;
     ct_idle_i = '0;
+    psfp_filter_hold_i = '0;
+    psfp_gate_hold_i = '0;
     hdr_take_i = '0;
     hdr_head_i = '0;
     for (int e = 0; e < NUM_NET_PORTS; e++) last_fire[e] = -100;
@@ -663,6 +682,8 @@ module tb_commit;
         preempt_i[e] = NUM_CLASSES'($urandom & $urandom & $urandom);
         speed_i[e] = chance(60) ? SPEED_25G : bj_speed_e'($urandom % 4);
       end
+      for (int f = 0; f < NUM_FILTERS; f++) psfp_filter_hold_i[f] = chance(4);
+      for (int g = 0; g < NUM_SGATES; g++) psfp_gate_hold_i[g] = chance(4);
       repeat (phase >= 8 ? Cycles / 2 : Cycles / 8) begin
         @(negedge clk_i);
         step();
@@ -693,8 +714,10 @@ module tb_commit;
           "too little cut-through: %0d cut, %0d refused, %0d multi-port, %0d bad end, %0d missed",
           cuts, cuts_refused, cuts_multi, cuts_bad_end, cut_misses));
     check(cut_waits > 10, "no cut-through request waited for the queue manager");
+    check(psfp_held > 10, $sformatf("only %0d frames held back by a filter or gate", psfp_held));
     $display("tb_commit: %0d cut through, %0d refused, %0d multi-port, %0d ending bad, %0d missed",
              cuts, cuts_refused, cuts_multi, cuts_bad_end, cut_misses);
+    $display("tb_commit: %0d stored because of their filter or gate", psfp_held);
     $display("tb_commit: %0d enqueued, %0d refused, %0d discarded, %0d learn requests", enqueued,
              refused, discarded, learn_requests);
     $display("PASS tb_commit: %0d checks", checks);
