@@ -84,8 +84,9 @@ Cut-through decision
 ``bj_commit_ct`` sits in front of the context FIFOs. It registers every
 forwarding result together with the conditions that follow from the result,
 the port configuration and the gate times (express ingress, ``CT_ENABLE`` on
-both sides, express class at every egress, no meter, egress no faster than
-ingress, ``ttc`` long enough for 9,216 octets plus 128 ns). In the next cycle
+both sides, express class at every egress, no meter, no filter or gate that
+could still discard the frame, egress no faster than ingress, ``ttc`` long
+enough for 9,216 octets plus 128 ns). In the next cycle
 it adds the conditions that change every cycle: the context's pending count
 is 0, every egress has ``ct_idle_i`` set and no enqueue in the last 16
 cycles, and no offer is waiting on the enqueue port. When all hold, the
@@ -98,6 +99,14 @@ is offered until it is, and meanwhile the frame register neither enqueues
 nor lets a frame leave.
 Results therefore reach the FIFOs, and the pending counts, one cycle later
 than they leave forwarding.
+
+The filter and gate check uses two flag vectors from ``bj_psfp``,
+``psfp_filter_hold_i`` (256 bits, ``BLOCK_OVERSIZE`` or ``BLOCKED``) and
+``psfp_gate_hold_i`` (64 bits, an octet limit, ``CLOSE_ON_INVALID_RX`` or a
+held closure). Both are registered in ``bj_psfp``, and commit picks one bit of
+each by the result's ``filter`` and ``sgate`` when ``psfp`` is set. Without it
+a frame that PSFP discards at its end record, for example over a gate's octet
+limit, would be counted as discarded but still be on the wire.
 
 The result carries no head cell, so we keep the head cell of every express
 header of a network port in a FIFO per port (``hdr_take_i`` and

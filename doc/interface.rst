@@ -1042,6 +1042,10 @@ hold in that cycle, with ``i`` its ingress port, ``c`` its queue class and
 * ``PORT_CTRL.CT_ENABLE`` is set on ``i`` and on every ``e``,
 * ``PORT_PREEMPT[c]`` is clear on every ``e`` (the class is express there),
 * the result asks for no flow meter (``meter_en`` clear, see "Flow meters"),
+* when the result names a stream filter (``psfp`` set), the filter has
+  ``BLOCK_OVERSIZE`` and ``BLOCKED`` clear, and its stream gate has
+  ``GATE_OCTET_MAX`` 0, ``CLOSE_ON_INVALID_RX`` clear, and both bits of
+  ``GATE_STATUS`` clear,
 * no earlier frame of the context awaits commit, which means commit's own
   pending count of the context (``pending_o``) is 0,
 * ``PORT_CTRL.SPEED`` of every ``e`` is no higher than that of ``i``,
@@ -1099,12 +1103,16 @@ register.
 
 PSFP polices a cut-through frame at its end record like any other frame, and
 its counters count the frame by that verdict. The verdict does not stop the
-frame, which is already on its way. A stream gate that is closed at the
-header already gives the result a drop cause, a frame over the filter's
-``MAX_SDU`` is stomped by the transmit side (see below), and a metered frame
-never cuts through. A stream gate's octet limit, though, is only checked at
-the end record, so a cut-through frame that exceeds it is counted as
-discarded by PSFP but is sent.
+frame, which is already on its way, so we only let a frame cut through when
+the only discard left for it at the end record is ``MAX_SDU``. A stream gate
+that is closed at the header already gives the result a drop cause, and a
+frame over the filter's ``MAX_SDU`` is stomped by the transmit side (see
+below). Meters, octet limits, the closures on invalid frames and octets, and
+the block after an oversize frame are all decided at the end record, so a
+frame whose filter or gate uses any of them is stored and forwarded. The
+filter and gate flags that commit sees are registered copies, one cycle
+behind the table write or closure that changes them, and a write in the
+decision window is not checked.
 
 The 16-cycle guard covers what ``ct_idle`` can't see yet: a copy enqueued
 just before, which reaches the head of its queue two cycles after the
@@ -1132,9 +1140,12 @@ commit pulses
 ``ct_claim[e]`` (``bj_ct_claim_t``) for every port ``e`` whose copy was
 accepted. The claim carries the ingress port, the frame's tag and the frame's
 ``max_sdu`` (0 for no limit). A refused copy is never claimed. From the
-claim until the last beat of the claimed frame has left, the port's express
-side starts no other frame, and it selects the claimed frame as soon as that
-frame reaches the head of its queue. Commit counts a port as busy from the
+claim until the editor has taken the claimed frame's last beat from the
+cut-through reader, the port's express side starts no other frame, and it
+selects the claimed frame as soon as that frame reaches the head of its
+queue. A stored express frame can start right after that last beat, like any
+frame behind another on the side, while the reader still issues the read
+requests that free the frame's last cells. Commit counts a port as busy from the
 decision cycle on (through the 16-cycle guard), so two frames never cut
 through to one port together, and a stored frame can't start on a claimed
 side because the side was idle with empty queues at the decision. Copies of
@@ -1142,13 +1153,16 @@ a multicast or broadcast frame cut through together, each port claimed.
 
 ``ct_idle[e]`` from transmit port ``e`` is set while the port's express side
 has no frame in flight or staged, all the queues of its express classes are
-empty, and no claim is outstanding. It is registered on the transmit side.
+empty, and the cut-through reader is free, which it is once the last cell of
+its frame has been read. It is registered on the transmit side.
 
 Progress record and ring
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The express context of each network port drives a progress record
-(``bj_ct_prog_t``) in every cycle, for the last frame it started to store:
+(``bj_ct_prog_t``) in every cycle, for the last frame it started to store.
+The record is ``count`` (``bj_ct_count_t``, every field below but ``ring``)
+followed by ``ring``:
 
 .. list-table::
    :header-rows: 1

@@ -61,7 +61,8 @@ Cut-through progress
 
 The express context of a network port also drives ``ct_prog_o``
 (``bj_ct_prog_t``) from ``bj_rx_ct_prog``, for the last frame it started to
-store. Every stored beat goes into a ring of ``CT_RING_BEATS`` (64) beats at
+store. Its counters and flags form ``count`` (``bj_ct_count_t``), which the
+transmit side's reader registers as a whole. Every stored beat goes into a ring of ``CT_RING_BEATS`` (64) beats at
 slot ``n mod 64``, with the cell it is written to. ``cells`` counts the
 frame's write grants, and ``done`` and ``err`` follow the FCS check, or the
 cut for an oversize or truncated frame. ``settled`` is computed against the

@@ -427,8 +427,12 @@ share the express read stream with the side reader through
 ``bj_tx_ct_rdmux``, which gives the cut-through reader the stream unless the
 side reader's request is already waiting, and routes the responses back by a
 shift register of owners. A row whose beats have already gone out from the
-ring is dropped. The claim ends once every beat has gone to the editor, every
-cell has been read and every response has come back.
+ring is dropped. The claim ends once the editor has taken the last beat, so
+a stored express frame can start behind the cut-through frame as it would
+behind a stored one. The reader stays busy until every cell has been read and
+every response has come back. Those last reads only free cells, mostly the
+last one or two, whose writes were still waiting when the last beat went.
+They keep their priority in ``bj_tx_ct_rdmux`` over the stored frame's reads.
 
 The editor treats a cut-through frame as edited, whatever its edit, so it
 always computes the FCS. It starts with the largest length (0x3FFF octets)
@@ -456,9 +460,9 @@ Without the second rule a frame claimed after it had left the ring went out
 as soon as its first row came back, and the chain of reads behind it ran
 dry under 50 % bank grants.
 
-``ct_idle_o`` is registered from: no claim outstanding or arriving, the
-express side not busy, and no express class with a queue head or a popped
-frame.
+``ct_idle_o`` is registered from: the reader not busy and no claim arriving,
+the express side not busy, and no express class with a queue head or a popped
+frame. A new claim therefore never meets a reader that is still reading.
 
 Management port
 ---------------

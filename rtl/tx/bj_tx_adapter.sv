@@ -24,6 +24,7 @@ module bj_tx_adapter
     input  bj_ct_claim_t                     ct_claim_i,
     input  bj_ct_prog_t    [NUM_NET_PORTS-1:0] ct_prog_i,
     output logic                             ct_claimed_o,
+    output logic                             ct_busy_o,
     input  logic           [NUM_CLASSES-1:0] head_valid_i,
     input  bj_desc_t       [NUM_CLASSES-1:0] head_desc_i,
     output logic           [NUM_CLASSES-1:0] pop_o,
@@ -303,6 +304,7 @@ module bj_tx_adapter
     assign ct_end_len = '0;
     assign ct_end_stomp = 1'b0;
     assign ct_claimed_o = 1'b0;
+    assign ct_busy_o = 1'b0;
 
     `BJ_ASSERT(AdapterCutNetwork, !cut_start[SIDE_EXP])
   end else begin : g_ct
@@ -332,7 +334,8 @@ module bj_tx_adapter
         .end_valid_o   (ct_end_valid),
         .end_len_o     (ct_end_len),
         .end_stomp_o   (ct_end_stomp),
-        .claimed_o     (ct_claimed_o)
+        .claimed_o     (ct_claimed_o),
+        .busy_o        (ct_busy_o)
     );
 
     bj_tx_ct_rdmux u_ct_rdmux (

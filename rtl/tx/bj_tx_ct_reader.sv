@@ -36,8 +36,10 @@ module bj_tx_ct_reader
     output logic                                   end_valid_o,
     output logic          [             LEN_W-1:0] end_len_o,
     output logic                                   end_stomp_o,
-    // Claim outstanding, until the frame's beats are out and its cells read
-    output logic                                   claimed_o
+    // Claim outstanding until the frame's last beat is taken, and the reader
+    // busy until its cells are read as well
+    output logic                                   claimed_o,
+    output logic                                   busy_o
 );
 
   localparam int RowDepth = 4;
@@ -548,7 +550,8 @@ module bj_tx_ct_reader
 
   assign rd_valid_o = slot_valid_q;
   assign rd_req_o = slot_req_q;
-  assign claimed_o = track_q;
+  assign claimed_o = track_q && !(started_q && fill_end_q && bq_count_q == '0);
+  assign busy_o = track_q;
 
   assign unused_desc = ^{start_desc_i.second, start_desc_i.len, start_desc_i.cells,
                         start_desc_i.tag, start_desc_i.qclass, start_desc_i.edit, start_desc_i.vid,
@@ -557,6 +560,8 @@ module bj_tx_ct_reader
                         learn_count, fill_slot.addr};
 
   `BJ_ASSERT(CtClaimIdle, claim_i.valid |-> !track_q)
+  `BJ_ASSERT(CtClaimedBusy, claimed_o |-> busy_o)
+  `BJ_ASSERT(CtReleaseOnce, !claimed_o && busy_o |=> !claimed_o)
   `BJ_ASSERT(CtStartClaimed, start_i |-> track_q && !started_q)
   `BJ_ASSERT(CtStartFrame,
              start_i |-> start_desc_i.cut && start_desc_i.tag == tag_q

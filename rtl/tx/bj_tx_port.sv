@@ -63,6 +63,7 @@ module bj_tx_port
   logic exp_pending;
   logic hold_req;
   logic ct_claimed;
+  logic ct_busy;
   logic [NUM_CLASSES-1:0] select_staged;
   logic exp_waiting;
   logic ct_idle_q;
@@ -85,7 +86,9 @@ module bj_tx_port
                         cfg_i.ct_enable, cfg_i.learn_enable, credit, time_i.frac};
 
   // While a claim is outstanding only the claimed frame starts on the express
-  // side; it is the only cut-through descriptor the port can hold then
+  // side; it is the only cut-through descriptor the port can hold then. The
+  // claim ends when its last beat is taken, but the side is not idle for
+  // commit until the reader has also read the frame's last cells.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       select_staged[c] = staged[c] && (cfg_i.preempt[c] || !ct_claimed || front_desc[c].cut);
@@ -99,7 +102,7 @@ module bj_tx_port
     if (!rst_ni) begin
       ct_idle_q <= 1'b0;
     end else begin
-      ct_idle_q <= init_done_i && !ct_claimed && !ct_claim_i.valid && !busy[SIDE_EXP]
+      ct_idle_q <= init_done_i && !ct_busy && !ct_claim_i.valid && !busy[SIDE_EXP]
           && !exp_waiting;
     end
   end
@@ -187,6 +190,7 @@ module bj_tx_port
       .ct_claim_i    (ct_claim_i),
       .ct_prog_i     (ct_prog_i),
       .ct_claimed_o  (ct_claimed),
+      .ct_busy_o     (ct_busy),
       .head_valid_i  (head_valid_i),
       .head_desc_i   (head_desc_i),
       .pop_o         (pop_o),
@@ -271,7 +275,7 @@ module bj_tx_port
   `BJ_ASSERT_KNOWN(PortPopKnown, pop_o)
   `BJ_ASSERT_KNOWN(PortTxValidKnown, tx_valid_o)
   `BJ_ASSERT_KNOWN(PortRdValidKnown, rd_valid_o)
-  `BJ_ASSERT(PortClaimOnIdle, ct_claim_i.valid |-> !ct_claimed)
+  `BJ_ASSERT(PortClaimOnIdle, ct_claim_i.valid |-> !ct_busy)
   `BJ_ASSERT(PortNoStoredStartClaimed,
              start[SIDE_EXP] && ct_claimed |-> front_desc[start_class[SIDE_EXP]].cut)
 

@@ -137,14 +137,14 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   cycles, 28 at the first failure and up to 102 over all phases, not traced),
   and the cut-through test `ct_runt`.
 - Cut-through: `ct_runt` (R2) counts 80 frames in `COMMIT_COUNT[0]` where the
-  model expects 100, because about 20 runts at 25 and 10 Gb/s leave stomped
-  but are counted as receive-error drops. The reference model treats the
-  16-cycle enqueue guard as counting every copy to the egress, while the
-  specification now counts express copies only, so it accepts either outcome
-  where the two differ. A claimed side starts no stored express frame until
-  the claimed frame's last cell has been read. A stream gate's octet limit is
-  checked only at the end record, so a cut-through frame over it is counted
-  as discarded by stream filtering but sent.
+  model expects 100. The design counts every frame that cut through once, as
+  the specification says, and the model counted each runt at 25 and 10 Gb/s
+  a second time when the frame behind it made its prediction uncertain. The
+  model fix is pending. The reference model treats the 16-cycle enqueue guard
+  as counting every copy to the egress, while the specification counts
+  express copies only, so it accepts either outcome where the two differ. It
+  does not yet predict that a frame on a filter or gate with an end-record
+  discard (octet limit, closures, oversize block) is stored and forwarded.
 - The transmit sides do not drive the buffer manager's urgent read flag
   (`rd_urgent_i` is tied low in `bj_tsn_switch`), so at 25 Gb/s in aligned
   storms the first frame read of a side can come back late at frame start
