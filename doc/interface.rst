@@ -1329,8 +1329,8 @@ Claim and start
 ^^^^^^^^^^^^^^^
 
 A claim makes the express side of the port claimed from the claim's cycle
-until the claimed frame's last beat has been taken and every read of its
-cells has been issued. While the side is claimed it starts no other frame,
+until the claimed frame's last beat has been taken by the editor. While the
+side is claimed it starts no other frame,
 and it selects the claimed frame as soon as it is the front entry of its
 class and eligible by the rules of section "Transmission". The claimed
 frame's descriptor is staged at once, because its cells are not read ahead.
@@ -1472,8 +1472,9 @@ Idle
 
 ``ct_idle_o[p]`` is high when the express side of port ``p`` carries no frame
 (none selected, none in flight, none left in its output register), no
-express class has a head in its queue or a popped frame in the port, and no
-claim is outstanding. It is registered, so it goes low one cycle after the
+express class has a head in its queue or a popped frame in the port, no
+claim is outstanding, and the cut-through reader has no read of its last
+frame left to issue or to come back. It is registered, so it goes low one cycle after the
 event that makes the side busy. The management port has no cut-through and
 no ``ct_idle_o`` bit.
 
