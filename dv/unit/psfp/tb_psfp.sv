@@ -57,8 +57,8 @@ module tb_psfp;
       .pol_valid_o    (pol_rsp_valid),
       .pol_drop_o     (pol_drop),
       .stat_o         (stat),
-      .ct_filter_hold_o(),
-      .ct_gate_hold_o (),
+      .ct_filter_hold_o(ct_filter_hold),
+      .ct_gate_hold_o (ct_gate_hold),
       .tbl_valid_i    (tbl_valid),
       .tbl_ready_o    (tbl_ready),
       .tbl_req_i      (tbl_req),
@@ -83,6 +83,11 @@ module tb_psfp;
     checks++;
     if (!ok) fail(what);
   endtask
+
+  // Filters and gates that keep frames from cutting through
+  logic [NUM_FILTERS-1:0] ct_filter_hold;
+  logic [NUM_SGATES-1:0] ct_gate_hold;
+  int ct_holds_seen = 0;
 
   // Reference tables
   bj_sid_entry_t sid_m[NUM_STREAM_IDS];
@@ -861,6 +866,24 @@ module tb_psfp;
     idle(12);
   endtask
 
+  // Compared once the frames sent before have been policed
+  task automatic check_ct_holds(input string where);
+    idle(4);
+    for (int f = 0; f < NUM_FILTERS; f++) begin
+      bit want = filter_m[f].block_oversize || blocked_m[f];
+      check(ct_filter_hold[f] == want, $sformatf("%s: filter %0d cut-through hold %0b, want %0b",
+                                                 where, f, ct_filter_hold[f], want));
+      if (want) ct_holds_seen++;
+    end
+    for (int g = 0; g < NUM_SGATES; g++) begin
+      bit want = octet_max_m[g] != 0 || close_invalid_m[g] || closed_invalid_m[g] ||
+          closed_octets_m[g];
+      check(ct_gate_hold[g] == want, $sformatf("%s: gate %0d cut-through hold %0b, want %0b",
+                                               where, g, ct_gate_hold[g], want));
+      if (want) ct_holds_seen++;
+    end
+  endtask
+
   task automatic gate_closures();
     bj_police_req_t q;
     logic [31:0] rdata;
@@ -1006,9 +1029,13 @@ module tb_psfp;
     policing_random();
     gap_noise = 0;
     if (gap_holds < 100) $fatal(1, "tb_psfp: only %0d gap requests", gap_holds);
+    check_ct_holds("random policing");
     meter_rates();
     gate_closures();
+    check_ct_holds("gate closures");
     oversize_block();
+    check_ct_holds("oversize block");
+    check(ct_holds_seen > 0, "no filter or gate ever held cut-through back");
     idle(20);
 
     if (errors == 0) $display("PASS tb_psfp: %0d checks", checks);
