@@ -36,8 +36,10 @@ module bj_tx_ct_reader
     output logic                                   end_valid_o,
     output logic          [             LEN_W-1:0] end_len_o,
     output logic                                   end_stomp_o,
-    // Claim outstanding, until the frame's beats are out and its cells read
-    output logic                                   claimed_o
+    // Claim outstanding until the frame's last beat is taken, and the reader
+    // busy until its cells are read as well
+    output logic                                   claimed_o,
+    output logic                                   busy_o
 );
 
   localparam int RowDepth = 4;
@@ -58,16 +60,6 @@ module bj_tx_ct_reader
     bj_beat_t beat;
     logic     first;
   } beat_entry_t;
-
-  typedef struct packed {
-    logic                     active;
-    logic [TAG_W-1:0]         tag;
-    logic [BEAT_IDX_W-1:0]    beats;
-    logic [FRAME_CELLS_W-1:0] cells;
-    logic                     done;
-    logic                     err;
-    logic                     settled;
-  } record_t;
 
   // Lead in beats before the first beat is offered
   function automatic logic [BEAT_IDX_W-1:0] lead_of(input bj_speed_e speed);
@@ -96,7 +88,7 @@ module bj_tx_ct_reader
   logic [PORT_W-1:0] ingress_q;
   logic [TAG_W-1:0] tag_q;
   logic [LEN_W-1:0] max_sdu_q;
-  record_t snap_q;
+  bj_ct_count_t snap_q;
   bj_ct_beat_t fill_slot_q;
   bj_ct_beat_t fill_next_slot_q;
   logic fill_moved_q;
@@ -212,13 +204,7 @@ module bj_tx_ct_reader
       snap_q       <= '0;
       snap_valid_q <= 1'b0;
     end else begin
-      snap_q.active  <= prog_i[snap_sel].active;
-      snap_q.tag     <= prog_i[snap_sel].tag;
-      snap_q.beats   <= prog_i[snap_sel].beats;
-      snap_q.cells   <= prog_i[snap_sel].cells;
-      snap_q.done    <= prog_i[snap_sel].done;
-      snap_q.err     <= prog_i[snap_sel].err;
-      snap_q.settled <= prog_i[snap_sel].settled;
+      snap_q       <= prog_i[snap_sel].count;
       snap_valid_q   <= claim_i.valid || (track_q && !finish);
     end
   end
@@ -564,7 +550,8 @@ module bj_tx_ct_reader
 
   assign rd_valid_o = slot_valid_q;
   assign rd_req_o = slot_req_q;
-  assign claimed_o = track_q;
+  assign claimed_o = track_q && !(started_q && fill_end_q && bq_count_q == '0);
+  assign busy_o = track_q;
 
   assign unused_desc = ^{start_desc_i.second, start_desc_i.len, start_desc_i.cells,
                         start_desc_i.tag, start_desc_i.qclass, start_desc_i.edit, start_desc_i.vid,
@@ -573,6 +560,8 @@ module bj_tx_ct_reader
                         learn_count, fill_slot.addr};
 
   `BJ_ASSERT(CtClaimIdle, claim_i.valid |-> !track_q)
+  `BJ_ASSERT(CtClaimedBusy, claimed_o |-> busy_o)
+  `BJ_ASSERT(CtReleaseOnce, !claimed_o && busy_o |=> !claimed_o)
   `BJ_ASSERT(CtStartClaimed, start_i |-> track_q && !started_q)
   `BJ_ASSERT(CtStartFrame,
              start_i |-> start_desc_i.cut && start_desc_i.tag == tag_q
