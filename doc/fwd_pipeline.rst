@@ -75,12 +75,22 @@ take every write (initialization and table writes) in the same cycle
 through one shared write port. The lookup copy is read only by the pipeline
 and the command copy only by table reads, which start in the command's first
 cycle and answer in the next. The PSFP filter table is built the same way.
-The cost is a second VLAN table of 4,096 x 30 bits (32 tiles of
-``fakeregfile_128x64``), a second multicast table (4 tiles) and a second
-filter table (2 tiles).
+The cost is a second VLAN table of 4,096 x 30 bits (two
+``fakeram7_2048x39`` macros), a second multicast table (4 tiles of
+``fakeregfile_128x64``) and a second filter table (2 tiles).
 
 A write reaches both copies in one cycle, so a header whose lookup reads the
 entry after the write sees the new entry, as before.
+
+The VLAN table is deep enough for the single-port 2048x39 macros, so both of
+its copies are single-port RAMs. The command copy is never read and written
+in one cycle. The lookup copy takes a write only in a cycle without a
+lookup, so when a VLAN write command starts we skip one header grant. That
+frees the VLAN read slot two cycles later, and the write is done within
+three cycles of its start instead of one. A header waits one cycle for
+every VLAN write, and the rate of table commands makes this negligible.
+The multicast and filter tables are too shallow for those macros and keep
+their two-port tiles, so their writes never wait.
 
 FDB layout and hash
 -------------------
@@ -88,7 +98,13 @@ FDB layout and hash
 A row of the FDB holds a whole set, four ways of 72 bits each (valid, static,
 dest, group, FID, MAC), so one read returns the set and one write replaces it.
 There are three copies with the same entries. Copy A serves the DA lookup,
-copy B the SA lookup and copy C the update engine. Copy C also holds three
+copy B the SA lookup and copy C the update engine. Each copy is read and
+written in the same cycle, so it is built as ``bj_ram_lvt``: two single-port
+copies of eight ``fakeram7_2048x39`` macros and a live-value table of one
+flop per set that names the copy holding the newest row. A read goes to that
+copy and a write in the same cycle to the other one, so the timing is that
+of a two-port RAM (data one cycle after the read, and a read in the cycle of
+a write to its set gets the old row). Copy C also holds three
 aging bits per way (``bj_fdb_age_t``), so its row is 300 bits wide instead of
 288. The set index is
 

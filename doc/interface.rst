@@ -307,12 +307,12 @@ Egress edits
    than 60 octets before its FCS is padded with zero octets to 60.
 
 Table commands
-   Header lookups take one header per cycle and are never paused by table
-   commands. The VLAN table, the multicast groups and the stream filters each
-   keep a second copy that only table commands read, and every write goes
-   into both copies in the same cycle. A table read therefore takes no lookup
-   slot, and a header whose lookup reads an entry after a write sees the new
-   entry.
+   Header lookups take one header per cycle. The VLAN table, the multicast
+   groups and the stream filters each keep a second copy that only table
+   commands read, and every write goes into both copies in the same cycle. A
+   table read therefore takes no lookup slot, and a header whose lookup reads
+   an entry after a write sees the new entry. A VLAN table write takes one
+   header slot and is done within three cycles of its start.
 
 Learning and aging
 ------------------
@@ -467,7 +467,7 @@ entries it removed. Removals by flush give no ``aged`` event.
 Where learning meets other requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Lookups are never stalled by learning, aging, flushes or table commands. All
+Lookups are never stalled by learning, aging, flushes or FDB table commands. All
 changes to the FDB are made by one update engine, one key at a time, in the
 order it takes them, so every change sees the result of the one before.
 

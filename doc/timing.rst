@@ -326,3 +326,169 @@ an ideal clock and mean little. Only the slow corner (WC) is timed. The
 figures belong to the RTL as it stood when they were measured and will move
 as the units change. The reduced builds were used only for the placement
 trial.
+
+Memory organisation
+-------------------
+
+Every RAM of the design is listed below at full size, as the wrappers tile
+it with ``BJ_MACROS``. ``bj_ram_tp`` uses ``fakeregfile_128x64`` tiles only
+(rows of 128 words, columns of 64 bits), and ``bj_ram_sp`` uses
+``fakeram7_2048x39`` for 2,048 words or more and 256-bit-wide macros below
+that. Arrays of 4,096 bits or less stay in flops. The last column is the
+largest number of macro pins that one net drives, which is usually a read
+or write address bit (a column count for a single row, a row count for a
+write data bit). A RAM that several wrappers share a net with is counted
+over all of them, for example the write address of the three FDB copies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Depth x width
+     - Ports
+     - Macros
+     - Pins per net
+   * - FDB copies A and B (``bj_fwd_fdb``)
+     - 2,048 x 288 each
+     - 1R1W
+     - 2 x 8 ``fakeram7_2048x39`` each
+     - 8
+   * - FDB copy C
+     - 2,048 x 300
+     - 1R1W
+     - 2 x 8 ``fakeram7_2048x39``
+     - 8
+   * - VLAN table, lookup and command copies
+     - 4,096 x 30 each
+     - 1RW
+     - 2 ``fakeram7_2048x39`` each
+     - 4
+   * - Multicast groups, two copies
+     - 512 x 9 each
+     - 1R1W
+     - 4 tiles each
+     - 8
+   * - Stream filters, two copies (``bj_psfp``)
+     - 256 x 32 each
+     - 1R1W
+     - 2 tiles each
+     - 4
+   * - Meter parameters and state (``bj_psfp_meter``)
+     - 256 x 100 and 256 x 129
+     - 1R1W
+     - 4 and 6 tiles
+     - 10
+   * - Receive port counters (``bj_mgmt_stats``)
+     - 9 x 1,408
+     - 1R1W
+     - 22 tiles
+     - 22
+   * - Transmit port counters
+     - 9 x 896
+     - 1R1W
+     - 14 tiles
+     - 14
+   * - Transmit class counters
+     - 9 x 1,536
+     - 1R1W
+     - 24 tiles
+     - 24
+   * - Stream filter counters
+     - 256 x 320
+     - 1R1W
+     - 10 tiles
+     - 10
+   * - Stream gate counters
+     - 64 x 128
+     - 1R1W
+     - 2 tiles
+     - 2
+   * - Switch counters
+     - 17 x 64
+     - 1R1W
+     - flops
+     - 
+   * - Aging hit bits (``bj_fwd_age_hits``), 16 RAMs
+     - 2,048 x 1 each
+     - 1R1W
+     - flops
+     - 
+   * - Cell data, one per bank (``bj_bm_bank``), 8 RAMs
+     - 2,048 x 630 each
+     - 1RW
+     - 17 ``fakeram7_2048x39`` each
+     - 17
+   * - Read counts, one per bank, 8 RAMs
+     - 2,048 x 4 each
+     - 1R1W
+     - 16 tiles each
+     - 16
+   * - Free lists, one per bank, 8 RAMs
+     - 2,048 x 11 each
+     - 1R1W
+     - 16 tiles each
+     - 16
+   * - Queue entries (``bj_queue_manager``)
+     - 16,384 x 116 in 8 banks
+     - 1R1W
+     - 8 x 3 ``fakeram7_2048x39``
+     - 3
+   * - Free descriptors
+     - 16,384 x 14 in 8 banks
+     - 1R1W
+     - 8 ``fakeram7_2048x39``
+     - 1
+   * - Transmit stage, one per port (``bj_tx_stage``), 9 RAMs
+     - 32 x 630 each
+     - 1R1W
+     - 10 tiles each
+     - 10
+   * - Port gate lists, two banks per port (``bj_gate_store``), 16 RAMs
+     - 256 x 306 each
+     - 1R1W
+     - 10 tiles each
+     - 10
+   * - Stream gate lists, four groups (``bj_gate_bank``)
+     - 1,024 x 37 each
+     - 1R1W
+     - 8 tiles each
+     - 8
+
+"Tiles" are ``fakeregfile_128x64``. Before this organisation the FDB took
+240 tiles (80 per copy), and its shared write address drove 240 address
+pins. The VLAN table took 32 tiles per copy, 64 pins on its write address.
+Both were the only RAMs over a few dozen pins per net.
+
+FDB copies
+~~~~~~~~~~
+
+Each FDB copy must take one lookup (or engine read) and one engine write in
+every cycle, and the forwarding latency leaves no room for a longer read.
+We therefore build every copy from two single-port copies with a
+live-value table (``bj_ram_lvt``). The table holds one flop per set that
+names the copy with the newest row. A read goes to that copy, and a write in
+the same cycle goes to the other copy and points the table at it, so the
+port timing is the same as that of ``bj_ram_tp``. The cost is storage:
+2 x 8 macros of 3,387 µm² per copy, 162,600 µm² for the three copies,
+against 67,400 µm² for the 240 register-file tiles, plus 6,144 flops of
+live-value table. The read path adds a 2,048-to-1 mux of the table in
+front of the macro address mux, and the read data a 2-to-1 mux.
+
+VLAN table
+~~~~~~~~~~
+
+The VLAN table sees at most one lookup per cycle and few writes, so both of
+its copies are plain single-port RAMs. The command copy never reads and
+writes in one cycle. The lookup copy takes a write only in a cycle without
+a lookup, and the pipeline makes one by skipping a single header grant when
+a VLAN write command starts. The write is then done within three cycles,
+and the header intake loses one slot per VLAN write.
+
+Counters
+~~~~~~~~
+
+The counter RAMs keep their register-file tiles. One counter operation
+updates every field of a row in one cycle, so the column count (22, 14 and
+24) follows from the row width and can't be cut by folding rows, and these
+nets stay under the few dozen pins we aim for. Only 9 of the 128 words of
+each tile are used.

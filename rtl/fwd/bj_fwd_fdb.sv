@@ -2,7 +2,9 @@
 // together by the update engine. Copy A serves the DA lookup, copy B the SA
 // lookup and copy C the engine, which also keeps the aging state there. One
 // row holds a whole set, so a reader sees a set either before or after an
-// update, and no reader ever waits for another.
+// update, and no reader ever waits for another. Each copy is a pair of
+// single-port macro arrays behind a live-value table, which keeps one read
+// and one write every cycle on 2048x39 macros.
 
 `include "bj_assert.svh"
 
@@ -53,7 +55,7 @@ module bj_fwd_fdb
   assign waddr = init_i ? init_set_i : write_set_i;
   assign wrow = init_i ? '0 : write_row_i;
 
-  bj_ram_tp #(
+  bj_ram_lvt #(
       .DEPTH(FDB_SETS),
       .WIDTH(FDB_SET_BITS)
   ) u_copy_a (
@@ -67,7 +69,7 @@ module bj_fwd_fdb
       .rdata_o(copy_a_data)
   );
 
-  bj_ram_tp #(
+  bj_ram_lvt #(
       .DEPTH(FDB_SETS),
       .WIDTH(FDB_SET_BITS)
   ) u_copy_b (
@@ -81,7 +83,7 @@ module bj_fwd_fdb
       .rdata_o(copy_b_data)
   );
 
-  bj_ram_tp #(
+  bj_ram_lvt #(
       .DEPTH(FDB_SETS),
       .WIDTH(FDB_ROW_BITS)
   ) u_copy_c (

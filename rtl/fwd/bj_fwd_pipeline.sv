@@ -62,10 +62,12 @@ module bj_fwd_pipeline
   bj_stream_t grant_stream;
   logic [HdrW-1:0] hdr_pick;
 
+  logic vlan_skip;
+
   bj_fwd_arbiter u_arbiter (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
-      .enable_i(init_done_q),
+      .enable_i(init_done_q && !vlan_skip),
       .valid_i (hdr_valid_i),
       .ready_o (hdr_ready_o),
       .stream_o(grant_stream)
@@ -455,6 +457,19 @@ module bj_fwd_pipeline
     end
   end
 
+  // The VLAN table is single-port, so a write needs a cycle without a
+  // lookup. Each write command skips one grant, which frees the lookup slot
+  // two cycles later, so the write is done within three cycles.
+  logic vlan_skipped_q;
+
+  assign vlan_skip = vlan_cmd && tbl_write && !vlan_skipped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) vlan_skipped_q <= 1'b0;
+    else if (tbl_done) vlan_skipped_q <= 1'b0;
+    else if (vlan_skip) vlan_skipped_q <= 1'b1;
+  end
+
   // The response is zero outside its pulse, because the top level ORs it
   // with the other units' responses
   assign tbl_rsp_o = tbl_rsp_valid_o ? tbl_rsp_q : '0;
@@ -640,6 +655,7 @@ module bj_fwd_pipeline
                                                                      TBL_METER}))
   `BJ_ASSERT(FwdGateDropHasNoDest, res_valid_o && res_o.drop == DROP_STREAM_GATE |->
              res_o.psfp && res_o.dest == '0)
+  `BJ_ASSERT(TblVlanWriteBound, vlan_skip && !vlan_done ##1 !vlan_done |=> vlan_done)
   `BJ_ASSERT(TblOneDoer, $onehot0({vlan_done, mcast_done, fdb_done, bad_cmd}))
   `BJ_ASSERT_KNOWN(TblRspValidKnown, tbl_rsp_valid_o)
 

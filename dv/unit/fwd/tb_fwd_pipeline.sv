@@ -299,6 +299,7 @@ module tb_fwd_pipeline;
   // Cycles from the request handshake to the response, as the design note gives them
   function automatic int tbl_latency_bound(bj_tbl_req_t q);
     if (q.target == TBL_FDB && q.op != bj_tbl_op_e'(2'd3)) return 8;
+    if (q.target == TBL_VLAN && q.op == TBL_OP_WRITE && q.index < VLAN_ENTRIES) return 4;
     if (q.op != TBL_OP_READ) return 2;
     if (q.target == TBL_VLAN && q.index < VLAN_ENTRIES) return 3;
     if (q.target == TBL_MCAST && q.index < MCAST_GROUPS) return 3;
@@ -388,6 +389,10 @@ module tb_fwd_pipeline;
   pending_t pending_q[$];
   int learn_flags = 0;
   logic [NUM_STREAMS-1:0] exp_ready = '0;
+  // A VLAN write skips the grant of its first busy cycle, which frees a lookup slot
+  bit vlan_write_accepted = 0;
+  bit grant_skipped = 0;
+  int skipped_grants = 0;
   int last_express = NUM_PORTS - 1;
   int last_preempt = NUM_PORTS - 1;
 
@@ -469,7 +474,7 @@ module tb_fwd_pipeline;
 
       taken = hdr_valid & hdr_ready;
       if (!$onehot0(taken)) $fatal(1, "two headers in one cycle");
-      if (every_slot && hdr_valid == '1) begin
+      if (every_slot && hdr_valid == '1 && !grant_skipped) begin
         if (taken == '0) $fatal(1, "cycle %0d: no header taken under full load", cycle);
         full_slots++;
       end
@@ -487,7 +492,11 @@ module tb_fwd_pipeline;
         preempt_req[p] = waiting[2*p+1];
       end
       exp_ready = '0;
-      if (init_done) begin
+      grant_skipped = vlan_write_accepted;
+      vlan_write_accepted = tbl_valid && tbl_ready && tbl_req.target == TBL_VLAN &&
+          tbl_req.op == TBL_OP_WRITE && 32'(tbl_req.index) < VLAN_ENTRIES;
+      if (grant_skipped) skipped_grants++;
+      if (init_done && !grant_skipped) begin
         if (express_req != 0) begin
           winner = rr_pick(express_req, last_express);
           last_express = winner;
@@ -817,6 +826,7 @@ module tb_fwd_pipeline;
              learn_flags, express_over_preempt, table_races, tbl_latency_max);
     $display("full-load cycles with a header taken %0d, table commands meanwhile %0d", full_slots,
              full_slot_cmds);
+    $display("grants skipped for VLAN writes %0d", skipped_grants);
     $display("PASS tb_fwd_pipeline: %0d checks", checks);
     $finish;
   end
