@@ -185,6 +185,14 @@ on context 5 adds 1 to ``RX_FRAMES_PRE``, 70 to ``RX_OCTETS``, 1 to
 ``RX_MULTICAST`` and 1 to ``RX_SIZE_65_127`` of port 2 in one operation. So a
 row is one RAM operation whatever the number of counters it touches.
 
+Each group RAM is a ``bj_ram_tp`` with a read and a write in most cycles. In
+synthesis a row of 64-bit fields becomes one ``fakeregfile_128x64`` tile per
+field, so the receive, transmit and class groups take 22, 14 and 24 tiles
+side by side, and their address nets drive that many macro pins. The port
+groups use only 9 of the 128 words of a tile. A single-port macro would need
+a second copy to keep the read and the write in one cycle, which costs more
+area than the unused words, so we keep the tiles.
+
 Read-modify-write pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -484,6 +484,57 @@ a lookup, and the pipeline makes one by skipping a single header grant when
 a VLAN write command starts. The write is then done within three cycles,
 and the header intake loses one slot per VLAN write.
 
+Synthesis of the changed units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units were run with ``make synth-unit UNIT=<module> NUM_CORES=1``, one
+at a time on a loaded machine, full size and slow corner. The VLAN table is
+``bj_fwd_index_table`` with ``VERILOG_TOP_PARAMS="DEPTH 4096 WIDTH 30"`` in
+the environment, because its defaults give the multicast table. The first
+row is the FDB with the register-file tiles, for comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Macros
+     - Cells (buffered)
+     - WNS netlist
+     - WNS buffered
+     - TNS buffered
+     - Hold WNS
+   * - ``bj_fwd_fdb``, 240 tiles
+     - 240 ``fakeregfile_128x64``
+     - 44,020
+     - -5,479
+     - 1,012
+     - 0
+     - 199
+   * - ``bj_fwd_fdb``, live-value tables
+     - 48 ``fakeram7_2048x39``
+     - 52,335
+     - 1,257
+     - 1,179
+     - 0
+     - 98
+   * - ``bj_fwd_index_table``, VLAN size
+     - 4 ``fakeram7_2048x39``
+     - 442
+     - 1,298
+     - 1,423
+     - 0
+     - 124
+
+With the tiles, the netlist failed on the shared write address (an
+``init_i`` mux driving the 240 write address pins), and buffering hid that
+only because there are no wires yet. With the live-value tables the worst
+buffered paths run from the lookup keys (``fid_i``) through the way compare
+to the hit and destination outputs, 12 to 13 cells. The worst path into a
+macro starts at ``engine_set_i`` and goes through the live-value table mux
+to the chip enable of copy C (26 cells, slack 1,579 behind the 781 ps input
+delay). In the VLAN table every path has more than 1,400 ps of slack. The
+whole forwarding pipeline was not synthesized.
+
 Counters
 ~~~~~~~~
 
