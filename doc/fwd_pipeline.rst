@@ -320,11 +320,19 @@ The unit testbench (``dv/unit/fwd/tb_fwd_pipeline.sv``) drives random headers
 from all contexts at light and full load, and checks each result against a
 model of the forwarding rules. In one phase every context has a header
 waiting in every cycle while VLAN and multicast reads and writes run back to
-back, and a cycle in which no header is taken fails the test. It checks the latency and order of results, the
-grant of every cycle against a model of the arbiter, the learn fields of
+back, and a cycle in which no header is taken fails the test, except the
+one grant that each VLAN write skips. It checks the latency and order of
+results, the grant of every cycle against a model of the arbiter (skipped
+grants included), the learn fields of
 every result and every table response against a table model. The FDB tests
 include keys built to collide in one set. It runs with random initial state,
 in both the full and the reduced build.
+
+The live-value RAM behind the FDB copies has its own testbench
+(``dv/unit/common/tb_ram_lvt.sv``). It drives random reads and writes,
+mostly to four hot addresses, and checks every read against a reference
+array with two-port timing. About a quarter of its reads meet a write to the
+same address in the same cycle.
 
 A second testbench (``dv/unit/fwd/tb_fwd_learn.sv``) plays commit for the
 learn requests and keeps six contexts sending headers every cycle, so it can
