@@ -1,14 +1,21 @@
 # OpenROAD flow design configuration for ASAP7. UNIT picks the top module
-# (default: the whole switch), REDUCED=1 adds BJ_REDUCED.
+# (default: the whole switch), REDUCED=1 adds BJ_REDUCED. STEP=top builds the
+# switch top with the units as black boxes, and STEP=link reads the finished
+# netlists of NETLISTS instead of synthesizing.
 
 BJ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT ?= bj_tsn_switch
 REDUCED ?= 0
+PORT ?= 0
+STEP ?= unit
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
-export FLOW_VARIANT = $(if $(filter 1,$(REDUCED)),reduced,full)
+BJ_SIZE = $(if $(filter 1,$(REDUCED)),reduced,full)
+BJ_PORT_UNITS = bj_rx_adapter bj_tx_port
+BJ_SUFFIX = $(if $(filter $(BJ_PORT_UNITS),$(UNIT)),$(if $(filter-out 0,$(PORT)),_p$(PORT)))$(if $(filter-out unit,$(STEP)),_$(STEP))
+export FLOW_VARIANT = $(BJ_SIZE)$(BJ_SUFFIX)
 export WORK_HOME ?= $(BJ_ROOT)/build/syn
 
 # Expand the nested file lists into absolute paths
@@ -16,8 +23,17 @@ BJ_EXPAND := f() { while read -r word path; do case "$$word" in -f) f < "$$path"
 export VERILOG_FILES := $(shell cd $(BJ_ROOT) && $(BJ_EXPAND) && f < rtl/bj_tsn_switch.f)
 export VERILOG_INCLUDE_DIRS = $(BJ_ROOT)/rtl/common
 export VERILOG_DEFINES = -D BJ_MACROS $(if $(filter 1,$(REDUCED)),-D BJ_REDUCED)
-ifneq ($(filter bj_rx_adapter bj_tx_port,$(UNIT)),)
-export VERILOG_TOP_PARAMS = PORT 0
+ifneq ($(filter $(BJ_PORT_UNITS),$(UNIT)),)
+export VERILOG_TOP_PARAMS = PORT $(PORT)
+endif
+
+# Units synthesized on their own for the whole switch (syn/bottom_up.mk)
+BJ_UNITS = bj_mgmt bj_time_gate bj_rx_adapter bj_buffer_manager bj_fwd_pipeline bj_psfp bj_commit bj_queue_manager bj_tx_port
+ifeq ($(STEP),top)
+export SYNTH_BLACKBOXES = $(BJ_UNITS)
+endif
+ifeq ($(STEP),link)
+export SYNTH_NETLIST_FILES = $(NETLISTS)
 endif
 export SDC_FILE = $(BJ_ROOT)/syn/constraint.sdc
 

@@ -3,11 +3,12 @@
 
 SYN_WORK ?= $(abspath $(BUILD))/syn
 REDUCED ?= 0
+SYN_JOBS ?= 3
 
 .PHONY: synth synth-unit
 
 synth:
-	SYN_WORK=$(SYN_WORK) REDUCED=$(REDUCED) syn/timing.sh bj_tsn_switch
+	$(MAKE) -f syn/bottom_up.mk -j$(SYN_JOBS) --no-print-directory SYN_WORK=$(SYN_WORK) REDUCED=$(REDUCED)
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [REDUCED=1]"; exit 1; }

@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Synthesis and timing of one unit on ASAP7, after synthesis or after
 # placement. Usage: [REDUCED=1] [STAGE=place] syn/timing.sh [UNIT]
+# STEP=link with NETLISTS times netlists that are already synthesized.
 set -euo pipefail
 
 unit=${1:-bj_tsn_switch}
@@ -12,7 +13,8 @@ work=${SYN_WORK:-$root/build/syn}
 export TMPDIR=/tmp
 
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-  UNIT="$unit" REDUCED="$reduced" WORK_HOME="$work" NUM_CORES="${NUM_CORES:-4}")
+  UNIT="$unit" REDUCED="$reduced" STEP="${STEP:-unit}" NETLISTS="${NETLISTS:-}"
+  WORK_HOME="$work" NUM_CORES="${NUM_CORES:-4}")
 
 cd "$root"
 "${flow[@]}" "$stage"
