@@ -19,7 +19,7 @@ Running it
    * - Target
      - What it does
    * - ``make synth``
-     - Whole switch (``bj_tsn_switch``) at full size
+     - Whole switch (``bj_tsn_switch``) at full size, built bottom up
    * - ``make synth-unit UNIT=<module>``
      - One unit top at full size, ``PORT`` = 0 where the unit has it
    * - ``make synth-unit UNIT=<module> REDUCED=1``
@@ -33,11 +33,40 @@ move it). The script prints the cell count, the worst setup slack (WNS), the
 total negative slack (TNS), the worst hold slack and the worst path for each
 pair of start and end registers, with the number of cells on it. The full
 report, with the three worst paths cell by cell, is
-``reports/asap7/<module>/<full|reduced>/timing_<stage>.txt`` in that folder.
-Run time depends heavily on the load of the machine. On a quiet machine
-``bj_time_gate`` once took a minute and ``bj_queue_manager`` about 15 minutes
-on one core. With the machine shared by other builds, the gate engine as it
-is now was still in Yosys after 45 minutes on two cores.
+``reports/asap7/<module>/<variant>/timing_<stage>.txt`` in that folder.
+
+Whole switch
+~~~~~~~~~~~~
+
+A single Yosys run over the whole switch never finished. It spent hours in
+the generic ``synth`` and ``opt`` passes over about two million cells in one
+process, and slang names every instance of a module as a module of its own,
+so the nine receive adapters and nine transmit ports were each optimized and
+mapped separately. ``make synth`` therefore builds the switch bottom up
+(``syn/bottom_up.mk``):
+
+1. Each unit below the top is synthesized on its own by the OpenROAD flow,
+   with the same settings as ``make synth-unit``. Up to three Yosys runs go
+   side by side (``SYN_JOBS``), one core each, the longest first. The
+   receive adapter and transmit port are synthesized twice, for port 0 and
+   for the management port 8.
+2. The top is synthesized with those units as black boxes. It holds only the
+   two management gearboxes and the wiring (2,194 cells), and it is
+   flattened, because Yosys can't weigh black boxes when it decides which
+   hierarchy to keep.
+3. ``syn/netlist.py`` gives the management port copies their own module
+   names (suffix ``_p8``) and points instances ``g_rx[8]`` and ``g_tx[8]`` at
+   them.
+4. The flow reads all netlists as one (``SYNTH_NETLIST_FILES``), links the
+   switch in OpenROAD and times it with the same SDC and the same two
+   reports (netlist and buffered) as a single unit.
+
+Network ports 1 to 7 use the port 0 netlists. Their RTL differs from port 0
+only in the constant stream number that each receive context writes into
+its frame headers, so the logic and its depth are the same.
+
+Each step is incremental, because the OpenROAD flow keeps a netlist until
+its sources change.
 
 Constraints
 -----------

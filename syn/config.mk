@@ -29,8 +29,11 @@ endif
 
 # Units synthesized on their own for the whole switch (syn/bottom_up.mk)
 BJ_UNITS = bj_mgmt bj_time_gate bj_rx_adapter bj_buffer_manager bj_fwd_pipeline bj_psfp bj_commit bj_queue_manager bj_tx_port
+# The top is flattened, because hierarchy costs cannot be computed for
+# black boxes
 ifeq ($(STEP),top)
 export SYNTH_BLACKBOXES = $(BJ_UNITS)
+export SYNTH_HIERARCHICAL = 0
 endif
 ifeq ($(STEP),link)
 export SYNTH_NETLIST_FILES = $(NETLISTS)

@@ -42,5 +42,5 @@ case $step in
     fi ;;
 esac
 
-cells=$(sed -n 's/^ *\([0-9][0-9]*\) *cells$/\1/p' "${results/results/reports}/synth_stat.txt" | tail -1)
+cells=$(sed -n "s/^ *\([0-9][0-9]*\) .*cells$/\1/p" "${results/results/reports}/synth_stat.txt" | tail -1)
 echo "$name cells ${cells:-?} minutes $(( ($(date +%s) - start + 59) / 60 ))" | tee "$work/netlists/$name.txt"

@@ -8,7 +8,7 @@ SYN_JOBS ?= 3
 .PHONY: synth synth-unit
 
 synth:
-	$(MAKE) -f syn/bottom_up.mk -j$(SYN_JOBS) --no-print-directory SYN_WORK=$(SYN_WORK) REDUCED=$(REDUCED)
+	$(MAKE) -f syn/bottom_up.mk -j$(SYN_JOBS) -k --no-print-directory SYN_WORK=$(SYN_WORK) REDUCED=$(REDUCED)
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [REDUCED=1]"; exit 1; }
