@@ -95,118 +95,102 @@ against. The placement trial below shows what wires add.
 Results
 -------
 
-Full size, slow corner, measured with ``make synth-unit UNIT=<module>`` on
-the RTL that contains the gate engine, stream filtering and the register
-bus. WNS is the worst setup slack and is positive when the unit meets
-timing. The cell count is that of the buffered netlist, with each macro tile
-counted as one cell. The units were run two at a time with two cores each,
-smallest first.
+All figures were measured with ``make synth`` on the RTL of the current
+round (every unit, including cut-through), full size, slow corner. The
+machine has 8 cores and 24 GB and was shared with other builds. Its load
+average stood between 13 and 27 during the run, so each Yosys process got
+40 to 50 % of a core, and the times below are about twice what a quiet
+machine would need.
+
+Unit netlists
+~~~~~~~~~~~~~
+
+Cells are those of the Yosys netlist, with each macro tile counted as one
+cell. The time is the wall time of the Yosys run (step ``1_2_yosys``).
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells (buffered)
+     - Cells
+     - Yosys time
+   * - ``bj_tsn_switch`` top, units as black boxes
+     - 2,194
+     - 1 min
+   * - ``bj_queue_manager``
+     - 118,538
+     - 10 min
+   * - ``bj_commit``
+     - 195,897
+     - 12 min
+   * - ``bj_fwd_pipeline``
+     - 292,426
+     - 18 min
+   * - ``bj_buffer_manager``
+     - 440,099
+     - 27 min
+   * - ``bj_mgmt``
+     - 272,408
+     - 29 min
+   * - ``bj_psfp``
+     - not finished
+     - more than 60 min
+   * - ``bj_time_gate``
+     - not finished
+     - more than 30 min
+   * - ``bj_tx_port``, port 0
+     - not finished
+     - more than 30 min
+   * - ``bj_tx_port``, port 8, and ``bj_rx_adapter``, ports 0 and 8
+     - not started
+     -
+
+The six finished units hold 1.32 million cells. ``bj_buffer_manager`` took
+60 minutes to its netlist in the earlier round, run alone under a similar
+load, and now takes 27. ``bj_psfp`` spent 45 minutes in the generic passes
+before mapping and then stayed in ABC on ``u_sid``, the stream
+identification table of 256 key and mask entries held in flops and compared
+all at once, as it did in the earlier round. ``bj_time_gate`` was still in
+the generic passes after 30 minutes.
+
+Unit timing
+~~~~~~~~~~~
+
+Each unit netlist was also timed on its own with ``make synth-unit``, one
+unit at a time on one core, which reuses the netlist above. WNS is the worst
+setup slack and is positive when the unit meets timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells buffered
      - WNS netlist
      - TNS netlist
      - WNS buffered
      - TNS buffered
      - Hold WNS
-   * - ``bj_time_gate``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-   * - ``bj_psfp``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-   * - ``bj_mgmt``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-   * - ``bj_fwd_pipeline``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-   * - ``bj_commit``
-     - not finished
-     -
-     -
-     -
-     -
-     -
-   * - ``bj_tx_port``
-     - not finished
-     -
-     -
-     -
-     -
-     -
    * - ``bj_queue_manager``
-     - 132,834
-     - 597
+     - 132,934
+     - 601
      - 0
-     - 474
+     - 434
      - 0
      - 67
 
-``bj_queue_manager`` was run later than the others, alone on one core
-(``NUM_CORES=1``) on a loaded machine, in 18 minutes. It has the entry and free
-RAMs built from single-port banks (``doc/commit_queue.rst``), 32
-``fakeram7_2048x39`` macros in all (118,522 cells before buffering).
+Whole switch
+~~~~~~~~~~~~
 
-``bj_rx_adapter`` was not rerun. ``bj_buffer_manager`` with the urgent-read
-arbiter was run after the queue manager, alone on one core, and took 60
-minutes to the netlist on a loaded machine: 440,230 cells, WNS -3 and TNS -7
-on the netlist, hold 48. Its buffered timing had not finished when the run
-was stopped. The worst netlist path (28 cells) runs in bank 1 from the read
-count stage's row register through the count forwarding compare and the free
-push to the free list's write pointer. Ports to ``rd_ready_o`` show 458. The
-buffer manager row below is the older run, before the gate engine and stream
-filtering were added, and the whole switch is timed separately with
-``make synth``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells (buffered)
-     - WNS netlist
-     - TNS netlist
-     - WNS buffered
-     - TNS buffered
-     - Hold WNS
-   * - ``bj_rx_adapter``
-     - 46,376
-     - 1,081
-     - 0
-     - 835
-     - 0
-     - 81
-   * - ``bj_buffer_manager``
-     - 354,897 (netlist)
-     - 545
-     - 0
-     - not finished
-     - 
-     - 48
+The bottom-up run was started with three Yosys jobs and had not linked the
+switch when these notes were written, so no whole-switch figure of the
+current RTL exists. The link and timing step was checked on the finished
+netlists (the top, ``bj_commit`` and ``bj_queue_manager``), which OpenSTA
+read and linked without error.
 
 Worst paths
 -----------
 
-One line per failing or tightest path group, buffered figures, instance
+Buffered figures, one line per pair of start and end registers, instance
 paths below the unit top.
 
 .. list-table::
@@ -216,26 +200,14 @@ paths below the unit top.
      - Slack
      - Cells
      - Path
-   * - ``bj_rx_adapter``
-     - 835
-     - 51
-     - ``g_side[*].u_context``: ``check2_crc_q`` to ``buf_req_q`` and
-       ``buf_end_q``. Passes with a quarter of the period to spare.
    * - ``bj_queue_manager``
-     - 474
+     - 434
      - 57
      - ``enq_req_i`` (the descriptor's class and cell count) through the
-       threshold compares and the accept set to ``cells_o`` and
-       ``frames_o`` of a queue. The same input reaches ``free_desc_o``
-       (604) and ``link_left_q`` (698). No register-to-register path and no
-       macro pin is among the ten worst.
-   * - ``bj_buffer_manager``
-     - 545 (netlist)
-     - 23
-     - ``rd_req_i`` and ``wr_valid_i`` straight through the bank arbiters
-       to ``wr_ready_o`` and ``rd_ready_o``, a path from port to port that
-       spends half the period in the neighbours' budgets. Register paths
-       start at 1,211 (``wr_valid_i`` to ``u_discard/queue_q``).
+       threshold compares and the accept set to ``cells_o`` of queue
+       (3, 2). The same input reaches ``frames_o`` of queue (6, 7) with 502
+       and ``link_left_q`` with 717. No register-to-register path and no
+       macro pin is among the worst.
 
 Placement trial
 ---------------
@@ -282,76 +254,10 @@ buffered, 1,344 placed). The VLAN
 table has the same size in both builds, so the comparison holds even though
 only the placed run is reduced.
 
-What was not run
-----------------
-
-Of the seven units of this round only ``bj_queue_manager`` finished
-synthesis. We started
-``bj_time_gate`` and ``bj_psfp`` together, each on two cores, and stopped
-both after 45 minutes on a machine loaded about three times over. At that
-point ``bj_psfp`` had mapped its top, ``u_gate`` and ``u_meter`` with ABC
-and had spent 15 minutes in ABC on ``u_sid``, the stream identification
-table of 256 key and mask entries held in flops and compared all at once.
-``bj_time_gate`` was still in the generic optimization before mapping and
-held 6.8 GB. Four other units (``bj_mgmt``, ``bj_fwd_pipeline``, ``bj_commit`` and
-``bj_tx_port``) were never started, and ``bj_queue_manager`` was run later on
-its own (see the results above).
-Their figures from the earlier round were dropped because the RTL has
-changed since. There is therefore no measured slack for the gate engine,
-stream filtering or the register bus, and no failing path to report.
-
-Whole switch
-------------
-
-``make synth`` finished once, on the RTL of the earlier round (before the
-gate engine, stream filtering, learning, the statistics RAMs and the bank
-rework went in). With the platform's speed script ABC had mapped about 90
-kept modules in 80 minutes and was still going, because that script runs
-five rounds of mapping on every module. We switched the flow to the area
-script (``ABC_AREA`` in ``syn/config.mk``), which maps each module once and
-leaves timing to the buffering and resizing that follow. The whole run then
-took 75 minutes, 40 of them in ABC.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Value
-   * - Cells after synthesis
-     - 1,979,900
-   * - Cells after pre-placement buffering
-     - 2,218,499
-   * - Worst setup slack, netlist
-     - -6,866 ps
-   * - Total negative slack, netlist
-     - -27,102 ns
-
-The worst netlist path starts at a head register of queue (8, 1) and ends on
-the read address of the queue manager's entry RAM, one net driving the
-address pins of all 256 ``fakeregfile_128x64`` tiles (48 cells on the path).
-The second is the link descriptor register into the same RAM's write address
-(-2,981 ps, 10 cells). Both RAMs of the queue manager have since been rebuilt
-from single-port banks with registered requests, and the unit alone now
-passes with 474 ps (above). The buffered timing of the whole switch was stopped
-after buffering, before its slack was reported, because it held 8 GB while
-other builds needed the memory.
-
-A run of the RTL with the gate engine, stream filtering, learning and the
-statistics RAMs stopped after 95 minutes of Yosys at the flow's memory check
-(``SYNTH_MEMORY_MAX_BITS``): the transmit reader's 8-row cell FIFO, 5,040
-bits in ``bj_fifo``, had been inferred as a memory. ``bj_fifo`` now keeps its
-slots in a packed vector, so every FIFO stays in flops. A second run, with
-the queue manager's new memories and the stream gate lists in RAM but
-without cut-through, was still in Yosys after 85 minutes when these notes
-were last changed, so no whole-switch figure of the current RTL exists.
-
 Other runs
 ----------
 
-``bj_buffer_manager`` spent about 40 minutes in ABC on its own top level in
-the earlier round, and its buffered timing had not finished. No
-unit was taken through clock tree synthesis or routing, so hold figures use
-an ideal clock and mean little. Only the slow corner (WC) is timed. The
+No unit was taken through clock tree synthesis or routing, so hold figures
+use an ideal clock and mean little. Only the slow corner (WC) is timed. The
 figures belong to the RTL as it stood when they were measured and will move
-as the units change. The reduced builds were used only for the placement
-trial.
+as the units change.

@@ -114,9 +114,11 @@ The throughput window is 200,000 cycles after warm-up, with every egress
 behind a standing queue so that store-and-forward latency does not show as
 idle wire (`doc/verification.rst`).
 
-Timing after synthesis is in `doc/timing.rst`. Of the current RTL only the
-queue manager has a figure there (474 ps of slack after buffering). The other
-unit runs did not finish.
+Timing after synthesis is in `doc/timing.rst`. `make synth` builds the switch
+bottom up, and on the current RTL six of the nine units reached their
+netlists (1.32 million cells) before the run was stopped. The queue manager
+meets timing with 434 ps of slack after buffering, and no whole-switch
+figure exists yet.
 
 ## Layout
 
@@ -169,10 +171,11 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   changes an error output only in the cycle after reset. Rows M22 and M29
   left the table because their lines are gone. No faults are drawn yet for
   the statistics RAMs and the cut-through units.
-- Timing: the whole switch was synthesized only on the RTL before the queue
-  manager's RAM change and cut-through (`doc/timing.rst`). Of the current
-  RTL the queue manager meets timing after buffering (474 ps) and the buffer
-  manager misses by 3 ps before buffering; other units are not measured.
+- Timing: the bottom-up `make synth` of the current RTL did not link the
+  whole switch in the time we had, because stream filtering (`bj_psfp`), the
+  gate engine and the transmit port were still in Yosys after 30 to 60
+  minutes on a loaded machine (`doc/timing.rst`). Of the current RTL only
+  the queue manager has a timing figure (434 ps after buffering).
   Nothing has been placed and routed at full size (`make pnr` is not written).
 - The proofs of `make formal` cover single units: read counts, bank wait
   bounds, one bank's free list and the selection rules. Cell ownership across
