@@ -132,26 +132,40 @@ cell. The time is the wall time of the Yosys run (step ``1_2_yosys``).
    * - ``bj_mgmt``
      - 272,408
      - 29 min
+   * - ``bj_tx_port``, port 0
+     - 309,023
+     - 33 min
    * - ``bj_psfp``
      - not finished
-     - more than 60 min
+     - more than 75 min
    * - ``bj_time_gate``
      - not finished
-     - more than 30 min
-   * - ``bj_tx_port``, port 0
+     - more than 55 min
+   * - ``bj_tx_port``, port 8
      - not finished
-     - more than 30 min
-   * - ``bj_tx_port``, port 8, and ``bj_rx_adapter``, ports 0 and 8
+     - started after port 0
+   * - ``bj_rx_adapter``, ports 0 and 8
      - not started
      -
 
-The six finished units hold 1.32 million cells. ``bj_buffer_manager`` took
-60 minutes to its netlist in the earlier round, run alone under a similar
-load, and now takes 27. ``bj_psfp`` spent 45 minutes in the generic passes
-before mapping and then stayed in ABC on ``u_sid``, the stream
-identification table of 256 key and mask entries held in flops and compared
-all at once, as it did in the earlier round. ``bj_time_gate`` was still in
-the generic passes after 30 minutes.
+The seven finished netlists hold 1.63 million cells. In every finished unit
+run ABC took 60 to 72 % of the Yosys time, and most of the rest went to the
+``opt`` rounds. ``bj_buffer_manager`` took 60 minutes to its netlist in the
+earlier round, run alone under a similar load, and now takes 27.
+
+Three units dominate the run:
+
+- ``bj_tx_port`` is 309,023 cells, and 155,283 of them are the cut-through
+  reader ``u_adapter.g_ct.u_ct_reader`` (81,669 ``OA21x2`` and 28,684
+  ``AO21x1``, with about 1,300 flops). With eight network ports the readers
+  alone come to about 1.24 million cells.
+- ``bj_psfp`` spent about 30 minutes in the generic passes and then stayed
+  in ABC on ``u_sid``, the stream identification table of 256 key and mask
+  entries held in flops and compared all at once, as it did in the earlier
+  round.
+- ``bj_time_gate`` was still in the ``opt`` rounds after the technology
+  mapping of flops (``opt_clean`` round 88 of step 7) when the run was
+  stopped.
 
 Unit timing
 ~~~~~~~~~~~
@@ -177,6 +191,13 @@ setup slack and is positive when the unit meets timing.
      - 434
      - 0
      - 67
+   * - ``bj_commit``
+     - 212,258
+     - 1,076
+     - 0
+     - 1,086
+     - 0
+     - 78
 
 Whole switch
 ~~~~~~~~~~~~
@@ -208,6 +229,12 @@ paths below the unit top.
        (3, 2). The same input reaches ``frames_o`` of queue (6, 7) with 502
        and ``link_left_q`` with 717. No register-to-register path and no
        macro pin is among the worst.
+   * - ``bj_commit``
+     - 1,086
+     - 14
+     - ``ct_idle_i`` to ``enq_req_o``, a path from port to port through the
+       cut-through claim. The worst register-to-register path runs from the
+       count of context 0's result FIFO to ``pol_req_o`` (1,451, 23 cells).
 
 Placement trial
 ---------------
