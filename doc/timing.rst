@@ -232,9 +232,9 @@ paths below the unit top.
    * - ``bj_commit``
      - 1,086
      - 14
-     - ``ct_idle_i`` to ``enq_req_o``, a path from port to port through the
-       cut-through claim. The worst register-to-register path runs from the
-       count of context 0's result FIFO to ``pol_req_o`` (1,451, 23 cells).
+     - ``ct_idle_i`` to ``enq_req_o``, a path from input to output port.
+       The worst path from a register runs from the count of context 0's
+       result FIFO to the output ``pol_req_o`` (1,451, 23 cells).
 
 Placement trial
 ---------------
