@@ -142,13 +142,16 @@ cell. The time is the wall time of the Yosys run (step ``1_2_yosys``).
      - not finished
      - more than 55 min
    * - ``bj_tx_port``, port 8
+     - 143,037
+     - 12 min
+   * - ``bj_rx_adapter``, port 0
      - not finished
-     - started after port 0
-   * - ``bj_rx_adapter``, ports 0 and 8
+     - more than 5 min
+   * - ``bj_rx_adapter``, port 8
      - not started
      -
 
-The seven finished netlists hold 1.63 million cells. In every finished unit
+The eight finished netlists hold 1.77 million cells. In every finished unit
 run ABC took 60 to 72 % of the Yosys time, and most of the rest went to the
 ``opt`` rounds. ``bj_buffer_manager`` took 60 minutes to its netlist in the
 earlier round, run alone under a similar load, and now takes 27.
@@ -158,7 +161,8 @@ Three units dominate the run:
 - ``bj_tx_port`` is 309,023 cells, and 155,283 of them are the cut-through
   reader ``u_adapter.g_ct.u_ct_reader`` (81,669 ``OA21x2`` and 28,684
   ``AO21x1``, with about 1,300 flops). With eight network ports the readers
-  alone come to about 1.24 million cells.
+  alone come to about 1.24 million cells. The management port has no
+  reader, and its port is 143,037 cells.
 - ``bj_psfp`` spent about 30 minutes in the generic passes and then stayed
   in ABC on ``u_sid``, the stream identification table of 256 key and mask
   entries held in flops and compared all at once, as it did in the earlier
@@ -198,15 +202,42 @@ setup slack and is positive when the unit meets timing.
      - 1,086
      - 0
      - 78
+   * - ``bj_fwd_pipeline``
+     - 326,609
+     - -4,828
+     - -8,315,996
+     - 1,354
+     - 0
+     - 67
+   * - ``bj_mgmt``
+     - not finished
+     - 943
+     - 0
+     - not finished
+     -
+     - 49
+
+The forwarding pipeline fails on the netlist only because ``init_done_o``
+drives the write address of all three FDB copies (``u_fdb/u_copy_a`` to
+``u_copy_c``) before any buffer is inserted (3 cells, -4,828). After
+buffering that net no longer shows. The worst path between registers runs
+from ``u_engine/u_learn_fifo`` to ``u_age_hits``. It misses by 38 ps on the
+netlist, where nothing is buffered, and passes with 1,697 after buffering.
+The unit timing of ``bj_buffer_manager`` and of the transmit port was not
+reached.
 
 Whole switch
 ~~~~~~~~~~~~
 
-The bottom-up run was started with three Yosys jobs and had not linked the
-switch when these notes were written, so no whole-switch figure of the
-current RTL exists. The link and timing step was checked on the finished
-netlists (the top, ``bj_commit`` and ``bj_queue_manager``), which OpenSTA
-read and linked without error.
+The bottom-up run was started with three Yosys jobs and stopped after 95
+minutes, with ``bj_psfp`` and ``bj_time_gate`` still in Yosys and the
+receive adapter begun, so the switch was never linked and no whole-switch
+figure of the current RTL exists. Had ``bj_psfp`` finished, the run would
+still have needed the two receive adapters and the link and timing of about
+2.5 million cells after it. The link step itself was checked on the
+finished netlists (the top, ``bj_commit`` and ``bj_queue_manager``), which
+OpenSTA read and linked without error. The unit timing runs above went on
+one further core beside the three Yosys jobs.
 
 Worst paths
 -----------
@@ -235,6 +266,18 @@ paths below the unit top.
      - ``ct_idle_i`` to ``enq_req_o``, a path from input to output port.
        The worst path from a register runs from the count of context 0's
        result FIFO to the output ``pol_req_o`` (1,451, 23 cells).
+   * - ``bj_fwd_pipeline``
+     - 1,354
+     - 6
+     - ``tbl_req_i`` to ``tbl_ready_o``, from input to output port. The
+       worst register path runs from the learn FIFO's read pointer
+       (``u_engine/u_learn_fifo``) to a bit of the hit flops of
+       ``u_age_hits`` (1,697, 43 cells).
+   * - ``bj_mgmt``
+     - 943 (netlist)
+     - 35
+     - ``s_axil_awaddr_i`` through the register decode to ``cfg_o`` in
+       ``u_regs``.
 
 Placement trial
 ---------------
