@@ -233,8 +233,10 @@ The bottom-up run was started with three Yosys jobs and stopped after 95
 minutes, with ``bj_psfp`` and ``bj_time_gate`` still in Yosys and the
 receive adapter begun, so the switch was never linked and no whole-switch
 figure of the current RTL exists. Had ``bj_psfp`` finished, the run would
-still have needed the two receive adapters and the link and timing of about
-2.5 million cells after it. The link step itself was checked on the
+still have needed the two receive adapters, and then the link and timing
+of more than 3.9 million cells (the finished netlists with every port
+instance counted, before the receive adapters, stream filtering and the
+gate engine). The link step itself was checked on the
 finished netlists (the top, ``bj_commit`` and ``bj_queue_manager``), which
 OpenSTA read and linked without error. The unit timing runs above went on
 one further core beside the three Yosys jobs.
