@@ -210,12 +210,12 @@ setup slack and is positive when the unit meets timing.
      - 0
      - 67
    * - ``bj_mgmt``
-     - not finished
+     - 296,190
      - 943
      - 0
-     - not finished
-     -
-     - 49
+     - 972
+     - 0
+     - 67
 
 The forwarding pipeline fails on the netlist only because ``init_done_o``
 drives the write address of all three FDB copies (``u_fdb/u_copy_a`` to
@@ -229,7 +229,7 @@ reached.
 Whole switch
 ~~~~~~~~~~~~
 
-The bottom-up run was started with three Yosys jobs and stopped after 95
+The bottom-up run was started with three Yosys jobs and stopped after 97
 minutes, with ``bj_psfp`` and ``bj_time_gate`` still in Yosys and the
 receive adapter begun, so the switch was never linked and no whole-switch
 figure of the current RTL exists. Had ``bj_psfp`` finished, the run would
@@ -276,10 +276,10 @@ paths below the unit top.
        (``u_engine/u_learn_fifo``) to a bit of the hit flops of
        ``u_age_hits`` (1,697, 43 cells).
    * - ``bj_mgmt``
-     - 943 (netlist)
-     - 35
-     - ``s_axil_awaddr_i`` through the register decode to ``cfg_o`` in
-       ``u_regs``.
+     - 972
+     - 50
+     - ``s_axil_awaddr_i`` through the register decode to ``cfg_o`` and
+       ``step_sec_q`` in ``u_regs``.
 
 Placement trial
 ---------------

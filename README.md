@@ -115,11 +115,11 @@ behind a standing queue so that store-and-forward latency does not show as
 idle wire (`doc/verification.rst`).
 
 Timing after synthesis is in `doc/timing.rst`. `make synth` builds the switch
-bottom up. On the current RTL it was stopped after 95 minutes, before the
+bottom up. On the current RTL it was stopped after 97 minutes, before the
 link, with stream filtering, the gate engine and the receive adapters
-unfinished. After buffering, the queue manager (434 ps), commit (1,086 ps)
-and forwarding (1,354 ps) meet timing on their own, and no whole-switch
-figure exists yet.
+unfinished. After buffering, the queue manager (434 ps), commit (1,086 ps),
+forwarding (1,354 ps) and management (972 ps) meet timing on their own, and
+no whole-switch figure exists yet.
 
 ## Layout
 
@@ -173,12 +173,12 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   left the table because their lines are gone. No faults are drawn yet for
   the statistics RAMs and the cut-through units.
 - Timing: the bottom-up `make synth` of the current RTL did not link the
-  whole switch in 95 minutes on a loaded machine, because stream filtering
-  (`bj_psfp`, in ABC on its stream identification table for over 45
+  whole switch in 97 minutes on a loaded machine, because stream filtering
+  (`bj_psfp`, in ABC on its stream identification table for over 35
   minutes) and the gate engine were still in Yosys (`doc/timing.rst`). Each
   network transmit port is 309,023 cells, half of them the cut-through
-  reader. Only the queue manager, commit and forwarding have buffered timing
-  figures, and all three pass.
+  reader. Only the queue manager, commit, forwarding and management have buffered timing
+  figures, and all four pass.
   Nothing has been placed and routed at full size (`make pnr` is not written).
 - The proofs of `make formal` cover single units: read counts, bank wait
   bounds, one bank's free list and the selection rules. Cell ownership across
