@@ -95,8 +95,8 @@ against. The placement trial below shows what wires add.
 Results
 -------
 
-All figures were measured with ``make synth`` on the RTL of the current
-round (every unit, including cut-through), full size, slow corner. The
+All figures were measured with ``make synth`` on the RTL that contains
+every unit, including cut-through, at full size and the slow corner. The
 machine has 8 cores and 24 GB and was shared with other builds. Its load
 average stood between 13 and 27 during the run, so each Yosys process got
 40 to 50 % of a core, and the times below are about twice what a quiet
