@@ -22,7 +22,7 @@ module bj_fv_bank_arbiter (
   localparam int NumWrite = 21;
   localparam int WaitW = 6;
   localparam int ReadBound = 35;
-  localparam int WriteBound = 41;
+  localparam int WriteBound = 47;
 
   logic write_slot_q;
   logic [NumExp-1:0] exp_gnt;

@@ -23,6 +23,7 @@ module bj_bm_admission
     input  bj_class_t  [  NUM_BANKS-1:0]                                  credit_aclass_i,
     // Free cells
     input  logic       [NUM_STREAMS-1:0][    PreCntW-1:0]                 pre_count_i,
+    input  logic       [NUM_STREAMS-1:0]                                  fill_i,
     input  logic       [  NUM_BANKS-1:0][        ROW_W:0]                 bank_free_i,
     // Decisions
     output logic       [NUM_STREAMS-1:0][NUM_CLASSES-1:0]                 adm_ok_o,
@@ -60,9 +61,10 @@ module bj_bm_admission
   // Pool pipeline
   count_t [NUM_STREAMS-1:0] reserve;
   count_t [NUM_STREAMS-1:0] adm_unused_q, fill_unused_q;
-  logic [NUM_STREAMS-1:0] adm_under_q, fill_under_q;
-  logic [NUM_STREAMS-1:0] adm_under2_q, fill_under2_q;
-  logic [NUM_STREAMS-1:0] adm_under3_q, fill_under3_q;
+  logic [NUM_STREAMS-1:0] adm_under_q;
+  logic [NUM_STREAMS-1:0] adm_under2_q;
+  logic [NUM_STREAMS-1:0] adm_under3_q;
+  logic [NUM_STREAMS-1:0] own_under;
   sum_t bank_free_sum_q, pre_sum_q;
   sum_t [NumGroups-1:0] adm_group_q, fill_group_q;
   sum_t free_total_q, bank_free2_q, free_total2_q, bank_free3_q;
@@ -146,7 +148,6 @@ module bj_bm_admission
       adm_unused_q    <= '0;
       fill_unused_q   <= '0;
       adm_under_q     <= '0;
-      fill_under_q    <= '0;
       bank_free_sum_q <= '0;
       pre_sum_q       <= '0;
       class_used2_q   <= '0;
@@ -159,7 +160,6 @@ module bj_bm_admission
         hand = sum_t'(used_q[s]) + sum_t'(held_q[s]) + sum_t'(pre_count_i[s]);
         adm_under_q[s]   <= used_q[s] < reserve[s];
         adm_unused_q[s]  <= used_q[s] < reserve[s] ? reserve[s] - used_q[s] : '0;
-        fill_under_q[s]  <= hand < sum_t'(reserve[s]);
         fill_unused_q[s] <= hand < sum_t'(reserve[s]) ? count_t'(sum_t'(reserve[s]) - hand) : '0;
       end
       bank_sum = '0;
@@ -181,7 +181,6 @@ module bj_bm_admission
       free_total_q  <= '0;
       bank_free2_q  <= '0;
       adm_under2_q  <= '0;
-      fill_under2_q <= '0;
       class_used3_q <= '0;
       port_used3_q  <= '0;
     end else begin
@@ -200,7 +199,6 @@ module bj_bm_admission
       free_total_q  <= bank_free_sum_q + pre_sum_q;
       bank_free2_q  <= bank_free_sum_q;
       adm_under2_q  <= adm_under_q;
-      fill_under2_q <= fill_under_q;
       class_used3_q <= class_used2_q;
       port_used3_q  <= port_used2_q;
     end
@@ -214,14 +212,24 @@ module bj_bm_admission
       free_total2_q     <= '0;
       bank_free3_q      <= '0;
       adm_under3_q      <= '0;
-      fill_under3_q     <= '0;
     end else begin
       adm_unused_sum_q  <= adm_group_q[0] + adm_group_q[1] + adm_group_q[2];
       fill_unused_sum_q <= fill_group_q[0] + fill_group_q[1] + fill_group_q[2];
       free_total2_q     <= free_total_q;
       bank_free3_q      <= bank_free2_q;
       adm_under3_q      <= adm_under2_q;
-      fill_under3_q     <= fill_under2_q;
+    end
+  end
+
+  // A stream under its reserve is entitled from its own current hand, with
+  // the pop not yet in held and the fill of this cycle. The pipelined pool
+  // would let it overshoot by a fill per cycle of lag and take cells from the
+  // unused reserves of other streams.
+  always_comb begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      sum_t hand;
+      hand = sum_t'(used_q[s]) + sum_t'(held_q[s]) + sum_t'(pop_q[s]) + sum_t'(pre_count_i[s]);
+      own_under[s] = fill_i[s] ? hand + 1'b1 < sum_t'(reserve[s]) : hand < sum_t'(reserve[s]);
     end
   end
 
@@ -244,8 +252,8 @@ module bj_bm_admission
               (port_used3_q[p] < cfg_i.port[p].adm_threshold &&
                class_used3_q[p][c] < cfg_i.class_threshold[c] && adm_pool_q);
         end
-        entitled_q[s] <= fill_under3_q[s] || fill_pool_q;
-        dry_q[s] <= !fill_under3_q[s] && !fill_pool_q;
+        entitled_q[s] <= own_under[s] || fill_pool_q;
+        dry_q[s] <= !own_under[s] && !fill_pool_q;
       end
     end
   end

@@ -19,7 +19,8 @@ module bj_bm_allocator
     output logic     [NUM_STREAMS-1:0]              alloc_valid_o,
     output bj_cell_t [NUM_STREAMS-1:0]              alloc_cell_o,
     input  logic     [NUM_STREAMS-1:0]              alloc_ready_i,
-    output logic     [NUM_STREAMS-1:0][PreCntW-1:0] pre_count_o
+    output logic     [NUM_STREAMS-1:0][PreCntW-1:0] pre_count_o,
+    output logic     [NUM_STREAMS-1:0]              fill_o
 );
 
   localparam int StreamIdxW = $clog2(NUM_STREAMS);
@@ -86,6 +87,8 @@ module bj_bm_allocator
       bank_ptr_q <= bank_ptr_d;
     end
   end
+
+  assign fill_o = fill;
 
   // Pre-allocation FIFOs
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream

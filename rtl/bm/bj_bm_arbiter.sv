@@ -7,14 +7,17 @@
 // Inside a read group an urgent read (its side is close to running dry) goes
 // ahead of the others. It has a round-robin of its own, and the group's
 // pointer only moves on the grants it makes itself, so a read that is passed
-// over keeps its place.
+// over keeps its place. An urgent read may also take a write slot, but only
+// once every STEAL_GAP cycles per bank, so the write bound grows by a fixed
+// number of slots.
 
 `include "bj_assert.svh"
 
 module bj_bm_arbiter #(
     parameter int NUM_EXP   = 9,
     parameter int NUM_PRE   = 9,
-    parameter int NUM_WRITE = 21
+    parameter int NUM_WRITE = 21,
+    parameter int STEAL_GAP = 16
 ) (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -32,6 +35,8 @@ module bj_bm_arbiter #(
   localparam int ExpIdxW = NUM_EXP > 1 ? $clog2(NUM_EXP) : 1;
   localparam int PreIdxW = NUM_PRE > 1 ? $clog2(NUM_PRE) : 1;
   localparam int WriteIdxW = NUM_WRITE > 1 ? $clog2(NUM_WRITE) : 1;
+  localparam int GapW = $clog2(STEAL_GAP);
+  localparam int StealHold = STEAL_GAP - 1;
 
   logic exp_any;
   logic pre_any;
@@ -40,6 +45,8 @@ module bj_bm_arbiter #(
   logic pre_wins;
   logic exp_wins;
   logic pre_owed_d, pre_owed_q;
+  logic steal;
+  logic [GapW-1:0] gap_d, gap_q;
 
   logic [NUM_EXP-1:0] exp_urgent_req;
   logic [NUM_PRE-1:0] pre_urgent_req;
@@ -72,7 +79,8 @@ module bj_bm_arbiter #(
   assign pre_urgent_any = pre_urgent_req != '0;
 
   // Group of this slot
-  assign write_wins = write_any && (write_slot_i || !(exp_any || pre_any));
+  assign steal = write_slot_i && write_any && (exp_urgent_any || pre_urgent_any) && gap_q == '0;
+  assign write_wins = write_any && (write_slot_i && !steal || !(exp_any || pre_any));
   assign pre_wins = !write_wins && pre_any &&
       (exp_urgent_any ? pre_urgent_any && pre_owed_q : pre_urgent_any || pre_owed_q || !exp_any);
   assign exp_wins = !write_wins && !pre_wins && exp_any;
@@ -155,11 +163,20 @@ module bj_bm_arbiter #(
     end
   end
 
+  // Cycles left before the next write slot can be stolen
+  always_comb begin
+    gap_d = gap_q;
+    if (steal) gap_d = GapW'(STEAL_GAP - 1);
+    else if (gap_q != '0) gap_d = gap_q - 1'b1;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pre_owed_q <= 1'b0;
+      gap_q      <= '0;
     end else begin
       pre_owed_q <= pre_owed_d;
+      gap_q      <= gap_d;
     end
   end
 
@@ -176,7 +193,10 @@ module bj_bm_arbiter #(
   `BJ_ASSERT(ArbExpUrgentFirst, exp_urgent_any && exp_wins |-> (exp_gnt_o & exp_urgent_i) != '0)
   `BJ_ASSERT(ArbPreUrgentFirst, pre_urgent_any && pre_wins |-> (pre_gnt_o & pre_urgent_i) != '0)
   `BJ_ASSERT(ArbWritePickIdx, write_valid |-> write_pick[write_idx] && write_any)
-  `BJ_ASSERT(ArbWriteSlotKept, write_slot_i && write_any |-> write_gnt_o != '0)
+  `BJ_ASSERT(ArbWriteSlotKept, write_slot_i && write_any && !steal |-> write_gnt_o != '0)
+  `BJ_ASSERT(ArbStealUrgent,
+             steal |-> ((exp_gnt_o & exp_urgent_i) | (pre_gnt_o & pre_urgent_i)) != '0)
+  `BJ_ASSERT(ArbStealSpaced, steal |=> !steal [* StealHold])
   `BJ_ASSERT(ArbReadSlotKept, !write_slot_i && (exp_any || pre_any) |-> write_gnt_o == '0)
   `BJ_ASSERT(ArbOwedServed,
              pre_owed_q && pre_any && !write_wins && (pre_urgent_any || !exp_urgent_any)

@@ -77,6 +77,7 @@ module bj_buffer_manager
   // Allocator and admission side
   logic [NUM_STREAMS-1:0] entitled;
   logic [NUM_STREAMS-1:0][PreCntW-1:0] pre_count;
+  logic [NUM_STREAMS-1:0] alloc_fill;
   logic [NUM_STREAMS-1:0] charge_valid;
   bj_class_t [NUM_STREAMS-1:0] charge_aclass;
   logic [NUM_STREAMS-1:0] alloc_pop;
@@ -220,7 +221,8 @@ module bj_buffer_manager
       .alloc_valid_o(alloc_valid_o),
       .alloc_cell_o (alloc_cell_o),
       .alloc_ready_i(alloc_ready_i),
-      .pre_count_o  (pre_count)
+      .pre_count_o  (pre_count),
+      .fill_o       (alloc_fill)
   );
 
   // Admission events
@@ -243,6 +245,7 @@ module bj_buffer_manager
       .credit_stream_i(credit_stream),
       .credit_aclass_i(credit_aclass),
       .pre_count_i    (pre_count),
+      .fill_i         (alloc_fill),
       .bank_free_i    (bank_free_count),
       .adm_ok_o       (adm_ok_o),
       .entitled_o     (entitled),

@@ -1,5 +1,7 @@
 // Header arbiter over the receive contexts. Express contexts (even streams)
-// win over preemptable ones, and each group is round-robin. The grant is
+// win over preemptable ones, except that an express grant made while a
+// preemptable header waits owes the next grant to the preemptable group, so
+// under load the groups alternate. Each group is round-robin. The grant is
 // registered so ready never depends on valid in the same cycle: we pick the
 // next winner from the contexts that are waiting and not being served now,
 // and a granted context is sure to transfer because it must hold valid.
@@ -32,6 +34,8 @@ module bj_fwd_arbiter
   logic       [  GroupIdxW-1:0] preempt_idx;
   logic                         express_any;
   logic                         preempt_any;
+  logic                         preempt_wins;
+  logic                         owed_d, owed_q;
 
   assign waiting = valid_i & ~grant_q;
 
@@ -48,7 +52,7 @@ module bj_fwd_arbiter
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (express_req),
-      .take_i (enable_i),
+      .take_i (enable_i && !preempt_wins),
       .gnt_o  (express_gnt),
       .idx_o  (express_idx),
       .valid_o(express_any)
@@ -60,31 +64,40 @@ module bj_fwd_arbiter
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (preempt_req),
-      .take_i (enable_i && !express_any),
+      .take_i (enable_i && preempt_wins),
       .gnt_o  (preempt_gnt),
       .idx_o  (preempt_idx),
       .valid_o(preempt_any)
   );
 
-  // Express group first
+  // Express group first unless the preemptable group is owed
+  assign preempt_wins = preempt_any && (!express_any || owed_q);
+
   always_comb begin
     grant_d = '0;
     if (enable_i) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        grant_d[NUM_SIDES*p+SIDE_EXP] = express_gnt[p];
-        grant_d[NUM_SIDES*p+SIDE_PRE] = preempt_gnt[p] && !express_any;
+        grant_d[NUM_SIDES*p+SIDE_EXP] = express_gnt[p] && !preempt_wins;
+        grant_d[NUM_SIDES*p+SIDE_PRE] = preempt_gnt[p] && preempt_wins;
       end
     end
-    stream_d = express_any ? {express_idx, 1'b0} : {preempt_idx, 1'b1};
+    stream_d = preempt_wins ? {preempt_idx, 1'b1} : {express_idx, 1'b0};
+  end
+
+  always_comb begin
+    owed_d = owed_q;
+    if (enable_i) owed_d = express_any && preempt_any && !preempt_wins;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_q  <= '0;
       stream_q <= '0;
+      owed_q   <= 1'b0;
     end else begin
       grant_q  <= grant_d;
       stream_q <= stream_d;
+      owed_q   <= owed_d;
     end
   end
 
@@ -94,9 +107,12 @@ module bj_fwd_arbiter
   `BJ_ASSERT(ArbGrantOneHot, $onehot0(grant_q))
   `BJ_ASSERT(ArbGrantedIsValid, (grant_q & ~valid_i) == '0)
   `BJ_ASSERT(ArbStreamMatchesGrant, grant_q != '0 |-> grant_q[stream_q])
-  `BJ_ASSERT(ArbExpressFirst, enable_i && express_any |=> (grant_q & {NUM_PORTS{2'b10}}) == '0)
+  `BJ_ASSERT(ArbExpressFirst,
+             enable_i && express_any && !owed_q |=> (grant_q & {NUM_PORTS{2'b10}}) == '0)
   `BJ_ASSERT(ArbPreemptWhenNoExpress,
              enable_i && !express_any && preempt_any |=> (grant_q & {NUM_PORTS{2'b10}}) != '0)
+  `BJ_ASSERT(ArbOwedServed,
+             enable_i && owed_q && preempt_any |=> (grant_q & {NUM_PORTS{2'b10}}) != '0)
   `BJ_ASSERT(ArbWorkConserving, enable_i && waiting != '0 |=> grant_q != '0)
   `BJ_ASSERT_KNOWN(ArbReadyKnown, ready_o)
 

@@ -360,9 +360,6 @@ module bj_tsn_switch
     assign ct_hdr_head[p] = hdr[2*p+SIDE_EXP].head;
   end
 
-  // The transmit sides do not flag urgent reads yet
-  assign rd_urgent = '0;
-
   // Shared cell buffer
   bj_buffer_manager u_buffer_manager (
       .clk_i         (clk_i),
@@ -537,6 +534,7 @@ module bj_tsn_switch
         .rd_valid_o      (rd_valid[2*p+:NUM_SIDES]),
         .rd_ready_i      (rd_ready[2*p+:NUM_SIDES]),
         .rd_req_o        (rd_req[2*p+:NUM_SIDES]),
+        .rd_urgent_o     (rd_urgent[2*p+:NUM_SIDES]),
         .rd_rsp_valid_i  (rd_rsp_valid[2*p+:NUM_SIDES]),
         .rd_rsp_row_i    (rd_rsp_row[2*p+:NUM_SIDES]),
         .tx_valid_o      (tx_valid[2*p+:NUM_SIDES]),

@@ -45,6 +45,7 @@ module bj_tx_adapter
     output logic           [  NUM_SIDES-1:0] rd_valid_o,
     input  logic           [  NUM_SIDES-1:0] rd_ready_i,
     output bj_rd_req_t     [  NUM_SIDES-1:0] rd_req_o,
+    output logic           [  NUM_SIDES-1:0] rd_urgent_o,
     input  logic           [  NUM_SIDES-1:0] rd_rsp_valid_i,
     input  bj_cell_row_t   [  NUM_SIDES-1:0] rd_rsp_row_i,
     // MAC service transmit
@@ -182,6 +183,7 @@ module bj_tx_adapter
         .rd_valid_o       (side_rd_valid[s]),
         .rd_ready_i       (side_rd_ready[s]),
         .rd_req_o         (side_rd_req[s]),
+        .rd_urgent_o      (rd_urgent_o[s]),
         .rd_rsp_valid_i   (side_rsp_valid[s]),
         .rd_rsp_row_i     (rd_rsp_row_i[s]),
         .cell_valid_o     (cell_valid[s]),

@@ -1,7 +1,9 @@
 // Cell reader of one transmit side. It reads cells 2 and up of the frame in
 // progress, keeping two reads in flight from the next-two pointers, and fills
 // the gaps with staging reads. A read is only issued when the cell FIFO has
-// room for its row, because the bank returns rows without a ready.
+// room for its row, because the bank returns rows without a ready. The read
+// stream is flagged urgent while the frame still has reads to grant and fewer
+// than two of its rows are in the FIFO or on their way back.
 
 `include "bj_assert.svh"
 
@@ -29,6 +31,7 @@ module bj_tx_reader
     output logic                    rd_valid_o,
     input  logic                    rd_ready_i,
     output bj_rd_req_t              rd_req_o,
+    output logic                    rd_urgent_o,
     input  logic                    rd_rsp_valid_i,
     input  bj_cell_row_t            rd_rsp_row_i,
     // Rows of the frame in progress, cell 2 onwards
@@ -41,6 +44,7 @@ module bj_tx_reader
   localparam int CellCountW = $clog2(CellDepth + 1);
   localparam int InFlight = 2;
   localparam int PendW = $clog2(InFlight + 1);
+  localparam int UrgentLead = 2;
 
   typedef struct packed {
     logic            valid;
@@ -55,6 +59,8 @@ module bj_tx_reader
   bj_cell_t [1:0] addr_q;
   logic [1:0] addr_count_q;
   logic [PendW-1:0] pend_q;
+  logic [FRAME_CELLS_W-1:0] granted_q;
+  logic urgent_q;
 
   // Request register
   logic slot_valid_q;
@@ -74,6 +80,9 @@ module bj_tx_reader
   logic [CellCountW-1:0] cell_count;
   logic cell_in_ready;
   logic unused_desc;
+  logic frame_fire;
+  logic reads_remain;
+  logic [PendW-1:0] returning;
 
   assign slot_fire = slot_valid_q && rd_ready_i;
   assign slot_free = !slot_valid_q || rd_ready_i;
@@ -86,7 +95,8 @@ module bj_tx_reader
   // Frame reads go ahead of staging reads
   assign load_frame = slot_free && addr_count_q != '0 && pend_q < PendW'(InFlight)
       && 32'(cell_count) + 32'(pend_q) < CellDepth;
-  assign load_stage = slot_free && !load_frame && stage_valid_i;
+  // No staging read in a start cycle, so cell 2 finds the slot free next cycle
+  assign load_stage = slot_free && !load_frame && stage_valid_i && !start_i;
   assign stage_ready_o = load_stage;
 
   // A returned row points two cells ahead
@@ -164,6 +174,22 @@ module bj_tx_reader
     end
   end
 
+  // Urgency of the read stream
+  assign frame_fire = slot_fire && !slot_stage_q;
+  assign reads_remain = 32'(granted_q) + 2 < 32'(cells_q);
+  assign returning = pend_q - PendW'(slot_valid_q && !slot_stage_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      granted_q <= '0;
+      urgent_q  <= 1'b0;
+    end else begin
+      if (start_i) granted_q <= '0;
+      else if (frame_fire) granted_q <= granted_q + 1'b1;
+      urgent_q <= !start_i && reads_remain && 32'(cell_count) + 32'(returning) < UrgentLead;
+    end
+  end
+
   bj_fifo #(
       .WIDTH($bits(bj_cell_row_t)),
       .DEPTH(CellDepth)
@@ -187,6 +213,7 @@ module bj_tx_reader
 
   assign rd_valid_o = slot_valid_q;
   assign rd_req_o = slot_req_q;
+  assign rd_urgent_o = urgent_q;
 
   `BJ_ASSERT(ReaderReqStable, rd_valid_o && !rd_ready_i |=> rd_valid_o && $stable(rd_req_o))
   `BJ_ASSERT(ReaderRspExpected, rd_rsp_valid_i == flight_out.valid)
@@ -195,6 +222,9 @@ module bj_tx_reader
   `BJ_ASSERT(ReaderAddrBound, 32'(addr_count_q) + 32'(pend_q) <= InFlight)
   `BJ_ASSERT(ReaderStartIdle, start_i |-> pend_q == '0 && addr_count_q == '0)
   `BJ_ASSERT(ReaderLastAtEnd, frame_rsp |-> rd_rsp_row_i.last == (return_index_q + 1'b1 == cells_q))
+  `BJ_ASSERT(ReaderGrantedBound, 32'(granted_q) + 2 <= 32'(cells_q) || cells_q < FRAME_CELLS_W'(3))
+  `BJ_ASSERT(ReaderNoStageAtStart, start_i |-> !stage_ready_o)
   `BJ_ASSERT_KNOWN(ReaderValidKnown, rd_valid_o)
+  `BJ_ASSERT_KNOWN(ReaderUrgentKnown, rd_urgent_o)
 
 endmodule

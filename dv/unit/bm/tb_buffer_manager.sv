@@ -8,8 +8,9 @@ module tb_buffer_manager #(
   import bj_pkg::*;
 
   localparam int ReadWaitMax = 35;
-  localparam int WriteWaitMax = 41;
+  localparam int WriteWaitMax = 47;
   localparam int CellWaitMax = 27;
+  localparam int FillMargin = 64;
   localparam longint CycleLimit = 3_000_000;
   localparam int DrainLimit = 200_000;
   localparam int OwnerFree = -1;
@@ -479,17 +480,25 @@ module tb_buffer_manager #(
   int cell_wait[NUM_STREAMS];
   int worst_cell_wait = 0;
 
+  // The bound needs every reserve and the fill margin to fit in the buffer
+  function automatic bit reserves_fit();
+    int total = NUM_PORTS * (int'(cfg.reserve_exp) + int'(cfg.reserve_pre));
+    return total + FillMargin <= NUM_CELLS;
+  endfunction
+
   always @(posedge clk_i) begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       // The one-bank run hoards the cells of the other banks in its pools
-      if (!rst_ni || !alloc_ready[s] || alloc_valid_o[s] || alloc_dry_o[s] || one_bank) begin
+      if (!rst_ni || !alloc_ready[s] || alloc_valid_o[s] || alloc_dry_o[s] || one_bank ||
+          !reserves_fit()) begin
         cell_wait[s] = 0;
       end else begin
         cell_wait[s]++;
         if (cell_wait[s] > worst_cell_wait) worst_cell_wait = cell_wait[s];
         if (CELL_WAIT_CHECK && cell_wait[s] > CellWaitMax) begin
           for (int b = 0; b < NUM_BANKS; b++) $display("bank %0d free %0d", b, u_dut.bank_free_count[b]);
-          fail($sformatf("stream %0d: cell waited %0d", s, cell_wait[s]));
+          fail($sformatf("stream %0d: cell waited %0d, used %0d, held %0d, reserve %0d", s,
+                         cell_wait[s], used[s], held[s].size(), reserve_of(s)));
         end
       end
     end

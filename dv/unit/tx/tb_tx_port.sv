@@ -50,6 +50,7 @@ module tb_tx_port
   logic [NUM_SIDES-1:0] rd_valid;
   logic [NUM_SIDES-1:0] rd_ready;
   bj_rd_req_t [NUM_SIDES-1:0] rd_req;
+  logic [NUM_SIDES-1:0] rd_urgent;
   logic [NUM_SIDES-1:0] rd_rsp_valid;
   bj_cell_row_t [NUM_SIDES-1:0] rd_rsp_row;
   logic [NUM_SIDES-1:0] tx_valid;
@@ -135,6 +136,7 @@ module tb_tx_port
 
   // Results
   int checks = 0;
+  int urgent_reads = 0;
   int cycle = 0;
   int next_id = 0;
   int frames_done = 0;
@@ -209,6 +211,7 @@ module tb_tx_port
       .rd_valid_o      (rd_valid),
       .rd_ready_i      (rd_ready),
       .rd_req_o        (rd_req),
+      .rd_urgent_o     (rd_urgent),
       .rd_rsp_valid_i  (rd_rsp_valid),
       .rd_rsp_row_i    (rd_rsp_row),
       .tx_valid_o      (tx_valid),
@@ -798,6 +801,7 @@ module tb_tx_port
 
     // Grants: each cycle at random, or after 0-2 cycles per request
     for (int s = 0; s < NUM_SIDES; s++) begin
+      if (rd_valid[s] && rd_ready[s] && rd_urgent[s]) urgent_reads++;
       if (rd_valid[s] && rd_ready[s]) grant_wait[s] = $urandom_range(2, 0);
       else if (rd_valid[s] && grant_wait[s] > 0) grant_wait[s]--;
       if (bounded_grant) rd_ready[s] <= grant_wait[s] == 0;
@@ -943,6 +947,9 @@ module tb_tx_port
 
     if (DutPort == MGMT_PORT) base_tests();
     else schedule_tests();
+    // Frames of three cells and more start with reads flagged urgent
+    if (urgent_reads == 0) $fatal(1, "no read was flagged urgent");
+    $display("%s: %0d urgent reads", TbName, urgent_reads);
     $display("PASS %s: %0d checks", TbName, checks);
     $finish;
   end
