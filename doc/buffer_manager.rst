@@ -93,7 +93,12 @@ round-robin pointer does not move on those grants, so a read that is passed
 over keeps its place. The owed grant of the preemptable group counts only
 when the preemptable group has an urgent read or the express group has none,
 so an urgent express read is never held back for a preemptable read that is
-not urgent. Urgency never touches the write slots.
+not urgent, and no read that is not urgent is ever granted ahead of an urgent
+one.
+
+An urgent read may also take a write slot while writes wait, but a bank
+allows that only once every 16 cycles (``STEAL_GAP`` of ``bj_bm_arbiter``).
+After a stolen slot the next seven write slots of the bank go to the writes.
 
 That gives these bounds, counted in cycles that a request is held without a
 grant, for every requester of every group aiming at one bank:
@@ -105,8 +110,9 @@ grant, for every requester of every group aiming at one bank:
      - Longest wait
      - Why
    * - Write, discard op
-     - 41 cycles
-     - 20 others, one write slot every 2 cycles, plus the phase
+     - 47 cycles
+     - 20 others and at most 3 stolen slots, one write slot every 2 cycles,
+       plus the phase
    * - Express or preemptable read
      - 35 cycles
      - 8 of its own group and 9 of the other, one read slot every 2 cycles,
@@ -122,6 +128,11 @@ grant, for every requester of every group aiming at one bank:
      - 8 urgent reads of its own group and 9 of the other, one read slot
        every 2 cycles, plus the phase
 
+The write bound counts the write slots a waiting write can see. It needs the
+20 others and itself, and among those 21 + S slots at most one in eight is
+stolen, so S = 3 and the wait is 2 x (20 + 3) + 1 = 47 cycles. A stolen slot
+only adds slots for reads, so the read bounds are the same as without it.
+
 A read that is not urgent keeps the 35-cycle bound while no urgent read of
 its group arrives. Urgent reads of its own group can pass it, so its hard
 bound grows by 2 cycles for every urgent read of that group granted at the
@@ -133,9 +144,13 @@ The old scheme gave express 3 slots in 4 and let 30 low requesters share the
 fourth, which bounded them at 119 cycles. A fixed rotation with a slot per
 requester would give 38 cycles to everybody, and read priority alone would
 leave writes unbounded while readers refill. We chose the alternation because
-it bounds the writes hard at a figure a MAC FIFO can cover (42 cycles of
-``tready`` low, 410 octets at 25 Gb/s) and still lets reads use every slot the
-writes leave idle, which at line rate is most of them.
+it bounds the writes hard at a figure a MAC FIFO can cover and still lets
+reads use every slot the writes leave idle, which at line rate is most of
+them. The stolen write slots cost 6 cycles of that bound (48 cycles of
+``tready`` low, 469 octets at 25 Gb/s, inside the 512-octet MAC receive
+FIFO). A gap of 16 cycles is the shortest that keeps the bound under 50
+cycles. A gap of 12 would give 51 cycles, which leaves no room in the FIFO
+for the beat in flight.
 
 The bounds above hold for a burst that aims every requester at one bank. They
 do not repeat from cell to cell, because the allocator hands out the cells of
@@ -149,31 +164,43 @@ Transmit read-ahead
 
 A reader keeps two reads in flight (a row gives the address two cells ahead)
 and buffers eight rows. Eight rows are 52 cycles of 25 Gb/s traffic, which
-covers one 35-cycle wait plus the 4-cycle round trip with two rows to spare,
-so once a frame has its lead it can't run dry.
+covers one 35-cycle wait plus the 4-cycle round trip with two rows to spare.
+Waits at the bound don't follow each other at line rate, because the cells of
+a frame sit in consecutive banks, but that is an argument from the load and
+not a proof.
 
-At frame start the reader has no lead. The two staged cells last about
-13 cycles at 25 Gb/s, and within that time the first frame read (cell 2) must
-be loaded, granted and returned, which leaves about 9 cycles of bank wait.
-Two rules of the transmit side work towards that:
+At frame start the reader has no lead. The two staged cells last 13.1 cycles
+at 25 Gb/s. Cell 2 is asked for two cycles after the start and comes back
+three cycles after its grant, so its bank wait must stay within 8 cycles.
+``bj_tx_reader`` works towards that with two rules:
 
-* ``rd_urgent`` is high while a frame is in progress, it still has frame
-  reads to grant, and the rows in the reader's FIFO plus its granted frame
-  reads not yet returned are fewer than two. The flag covers whatever sits in
-  the request register, so a staging read that holds the register at frame
-  start is served early too.
+* ``rd_urgent`` is high while the frame still has reads to grant and the
+  rows in the reader's FIFO plus its granted frame reads not yet returned are
+  fewer than two. The flag is registered and covers whatever sits in the
+  request register, so a staging read that holds the register at frame start
+  is served early too.
 * No staging read is loaded in the cycle the frame starts, so cell 2 finds the
   request register free one cycle later.
 
-These shorten the usual frame-start wait to a few cycles, but they don't make
-it hard. Four fast sides that start frames in one cycle with cell 2 in the
-same bank share that bank's read slots with each other, and its write slots
-stay with the writes. In the aligned storms of ``tb_bm_storm`` a cell 2 then
-waits up to 9 cycles and comes back up to 0.9 cycles late, in about one storm
-set in four. A hard guarantee needs staging that covers the 35-cycle bound
-(about six cells at 25 Gb/s), or read slots taken from the writes, which would
-raise the 41-cycle write bound and the MAC receive FIFO with it. We kept the
-write bound.
+An urgent read is never passed by a read that is not urgent, so its wait
+depends only on the other urgent reads at its bank. With k of them it is
+granted within 2k + 1 cycles, and sooner when it takes a stolen write slot.
+Cell 2 of a 25 Gb/s side is therefore on time whenever at most three other
+sides flag urgent reads at that bank during its wait, and four when the bank
+can give it a stolen slot. Four 25 Gb/s ports that start frames in the same cycle with cell 2 in
+one bank are within that. The rule doesn't cover every alignment, because
+up to 17 sides can be urgent at once and the allocator decides where cell 2
+lies. A hard bound for any alignment would need staging that covers the
+35-cycle read bound (about six cells a class entry at 25 Gb/s, three times
+the staging RAM) or more stolen slots, which would push the write bound past
+the MAC receive FIFO. We chose the stolen slot because it fixes the aligned
+start of the fast ports, which is the case that failed, at a cost of 6 cycles
+of write bound.
+
+The cut-through reader shares the express read stream of its port
+(``bj_tx_ct_rdmux``) and flags nothing itself. While the side reader of that
+stream is urgent, its flag also covers a cut-through read that holds the
+stream.
 
 Other receive waits
 -------------------
@@ -185,13 +212,36 @@ bank with free cells. An empty bank is skipped at one bank per cycle, which
 can add 7, and the fill reaches the FIFO output one cycle later, so the wait
 is at most 27 cycles. This assumes the stream is entitled, otherwise
 ``alloc_dry_o`` is high and the context cuts the frame instead of waiting.
-It also assumes that a bank with free cells exists. ``tb_bm_cell_wait``
-checks the bound on every stream in every phase of the unit testbench except
-the one-bank run, which keeps the cells of the other banks in its pools. It
-fails: with seed 1 a stream waits 28 cycles with ``alloc_dry_o`` low while
-every bank free list is empty, and ``tb_buffer_manager`` reports waits of up
-to 102 cycles over all its phases. Why the dry flag stays low then is not
-traced yet, so the 27-cycle bound is not met.
+
+It also assumes that a bank with free cells exists, which the fill pool
+guarantees only while every reserve fits in the buffer:
+
+  9 x (``ADM_RESERVE_EXP`` + ``ADM_RESERVE_PRE``) + 64 <= 16,384
+
+With larger reserves a context under its reserve is never dry, but its
+reserve can't be backed by free cells, so it waits until cells come back.
+``tb_bm_cell_wait`` failed for that reason: its last phase sets the express
+reserve to all 16,384 cells and lets the contexts take every cell, after which
+a context waited with ``alloc_dry_o`` low and every bank empty. The test now
+checks the bound only while the reserves fit.
+
+The entitlement of a stream under its reserve is taken from its own hand in
+the current cycle (``used + held`` plus a pop not yet in ``held``, the cells
+in its FIFO and the fill of this cycle), not from the pool pipeline. With the
+pipeline a stream one cell short of its reserve stayed entitled for the four
+cycles of pipeline lag and could fill up to four cells past it without the
+pool check, and 18 streams doing that at once would have taken more than the
+64-cell margin from the unused reserves of others.
+
+A receive context also waits for a place in its header FIFO. The forwarding
+arbiter (``bj_fwd_arbiter``) grants one header per cycle, express first, but
+an express grant made while a preemptable header waits owes the next grant to
+the preemptable group. A header therefore waits at most 8 grants of its own
+group and 9 of the other before its own, and ``hdr_ready`` rises within 18
+cycles for express and preemptable contexts alike. The bound is proven by the
+``fwd_arbiter`` job of ``make formal``. Frames of 64 octets or more start at
+least 8.6 cycles apart at 25 Gb/s, so at most three headers arrive while one
+waits, and the four places of the header FIFO are enough.
 
 Read counts
 -----------
@@ -306,7 +356,7 @@ Assertions
 ----------
 
 The unit asserts handshake stability on every interface, one op per bank and
-cycle, write slots kept for writes, the owed read served, read counts that never pass the fanout, counters that never go negative,
+cycle, write slots kept for writes except the spaced urgent steals, the owed read served, read counts that never pass the fanout, counters that never go negative,
 and, with ``BJ_ASSERT_ON``, a debug bitmap of free cells that catches a double
 free and a write, read or allocation of a cell in the wrong state.
 
@@ -317,8 +367,9 @@ Verification
 above. Besides its random, broadcast, admission, pool-dry and reset phases it
 runs the worst alignment in two ways. In the first every cell of every stream
 is in bank 0, and writers, readers and discard lanes ask as fast as they can.
-The waits reach exactly 35 cycles for reads and 41 for writes and discard
-ops. In the second every context takes its cells in bank order from bank 0,
+No read is flagged urgent there, so no write slot is stolen, and the waits
+reach exactly 35 cycles for reads and 41 for writes and discard ops. The
+checks use the stated bounds (35 and 47). In the second every context takes its cells in bank order from bank 0,
 every port receives the same sequence of frame sizes at line rate, and the
 readers model a transmit side with staging reads, two frame reads in flight,
 eight rows of read-ahead and beats taken at line rate. Each side has a MAC
@@ -344,11 +395,47 @@ at 10 Gb/s, and 25 Gb/s with 1 Gb/s) and once with broadcast only.
 
 In the aligned runs the readers also model the two transmit rules of the
 read-ahead section (the urgent flag and no staging read in a start cycle).
-The late transmit cells of these storms are only reported here (one cell
-2, 0.9 cycles late, with seed 1).
 ``tb_bm_storm`` runs four storm sets in a row with new size and side
-sequences and fails on any late transmit cell. With seed 1 it passes, with
-16 runs and no late cell (worst transmit slack 1.1 cycles, read waits up to
-15 cycles, write waits up to 16, receive FIFO peak 117 octets). Seeds 2 and 4
-pass as well. Seed 3 fails with two cells 0.9 cycles late, the frame-start
-limit described above.
+sequences and fails on any late transmit cell. It passes with seeds 1 to 6:
+
+.. list-table:: ``tb_bm_storm``, 16 runs a seed
+   :header-rows: 1
+
+   * - Seed
+     - Worst transmit slack
+     - Read wait
+     - Write wait
+     - Receive FIFO peak
+   * - 1
+     - 3.1 cycles
+     - 14
+     - 17
+     - 107 octets
+   * - 2
+     - 2.1 cycles
+     - 12
+     - 17
+     - 107 octets
+   * - 3
+     - 3.1 cycles
+     - 11
+     - 17
+     - 107 octets
+   * - 4
+     - 2.1 cycles
+     - 13
+     - 18
+     - 115 octets
+   * - 5
+     - 3.1 cycles
+     - 13
+     - 17
+     - 82 octets
+   * - 6
+     - 3.1 cycles
+     - 11
+     - 15
+     - 96 octets
+
+Before the stolen write slot seed 3 had two cells 2 that came back 0.9 cycles
+late.

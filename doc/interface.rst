@@ -155,16 +155,16 @@ it is the octets up to the end of the last cell written, so the rest of the
 frame is not counted.
 
 ``tready`` is low only before ``INIT_DONE`` and for short waits: a cell write
-waiting for its bank (at most 41 cycles, which holds ``tready`` low for at
-most 42), a pre-allocated cell (at most 27 cycles while the buffer is not
-dry for the context) and a place in the context's header FIFO. An express
-header waits at most 10 cycles for the forwarding pipeline, and a 4-deep
-header FIFO can't fill in that time with frames of 64 octets or more, so an
-express context never waits for a header place. A preemptable context waits
-while express headers are served, and that wait has no bound yet (see
-``doc/rx_adapter.rst``). A MAC that keeps receiving while ``tready`` is low
-must buffer 42 cycles of its line rate, and a receive FIFO of the following
-size is enough:
+waiting for its bank (at most 47 cycles, which holds ``tready`` low for at
+most 48), a pre-allocated cell (at most 27 cycles while the buffer is not
+dry for the context) and a place in the context's header FIFO. A header of
+either context waits at most 18 cycles for the forwarding pipeline, and a
+4-deep header FIFO can't fill in that time with frames of 64 octets or more,
+so no context waits for a header place. The 27-cycle bound holds while every
+reserve fits in the buffer, that is while 9 x (``ADM_RESERVE_EXP`` +
+``ADM_RESERVE_PRE``) + 64 is at most 16,384. A MAC that keeps receiving while
+``tready`` is low must buffer 48 cycles of its line rate, and a receive FIFO
+of the following size is enough:
 
 .. list-table::
    :header-rows: 1
@@ -176,9 +176,8 @@ size is enough:
    * - 10 Gb/s or less
      - 256 octets
 
-42 cycles at 25 Gb/s are 410 octets. The rest of the 512 covers the beat in
-flight and a second wait while the context is still catching up at one beat
-per cycle. The management port has no wire behind it, so its host simply
+48 cycles at 25 Gb/s are 469 octets, and the rest of the 512 covers the beat
+in flight. At 10 Gb/s the same wait is 188 octets. The management port has no wire behind it, so its host simply
 holds ``tvalid``.
 
 On transmit, a MAC that takes the beats of a frame at its line rate (one
@@ -189,8 +188,11 @@ at one 64-bit beat per cycle. A MAC may take beats faster than its line rate,
 and ``tvalid`` can then drop in the middle of a frame, but never for longer
 than the time the MAC has gained. Inside the switch, each transmit side
 flags its cell read urgent to the buffer manager while its frame has fewer
-than two cells read ahead, and urgent reads are served first in their bank
-(``doc/buffer_manager.rst``).
+than two cells read ahead. Urgent reads are served first in their bank, and
+one in 16 cycles may take a write slot (``doc/buffer_manager.rst``). The
+first frame read after a frame start is on time when at most three other
+sides are urgent at its bank during its wait, which covers the four 25 Gb/s
+ports starting frames together. A worse alignment is not bounded yet.
 
 Management port
 ---------------

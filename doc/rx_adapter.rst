@@ -160,8 +160,8 @@ before ``init_done_i``, and in these waits:
      - Until ``hdr_ready_i``
 
 W is the longest time a write request waits for its bank, counted as the
-cycles with ``wr_valid_o`` high and ``wr_ready_i`` low. It is 41 cycles (see
-``doc/buffer_manager.rst``), so ``tready`` is low for at most 42 cycles on
+cycles with ``wr_valid_o`` high and ``wr_ready_i`` low. It is 47 cycles (see
+``doc/buffer_manager.rst``), so ``tready`` is low for at most 48 cycles on
 that account. The cell wait bound is also derived there. A buffer is busy from
 the cycle its cell closes until the cycle after its grant. That is W + 1
 cycles for a cell that is not the last and W + 3 for a last cell, because of
@@ -179,13 +179,11 @@ beat.
 
 The header FIFO holds four headers, and a header is pushed at a frame's
 second beat. The forwarding arbiter serves express contexts first and
-round-robin, so an express header waits at most 10 cycles, and a full FIFO
-needs four frames in that time, which frames of 64 octets or more can't do.
-A preemptable context is served when no express header waits. At line rate
-the headers of all ports together arrive at most 0.78 per cycle with frames
-of 64 octets or more, so the pipeline is idle more than a fifth of the time,
-but there is no hard bound on this wait. Runt storms can exceed one header
-per cycle and will stall ``tready``.
+round-robin, but after an express grant made while a preemptable header waits
+the next grant goes to the preemptable group. A header of either context
+therefore waits at most 18 cycles, and a full FIFO needs four frames in that
+time, which frames of 64 octets or more can't do. Runt storms can exceed one
+header per cycle and will stall ``tready``.
 
 Statistics
 ----------

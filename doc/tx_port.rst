@@ -262,6 +262,17 @@ into an eight-row cell FIFO, and a read is only issued when the FIFO can take
 its row, because responses have no ready. A shift register of ``RD_LAT``
 stages tells whether a response is a staging row or a frame row.
 
+The reader raises ``rd_urgent_o`` while its frame still has reads to grant
+and fewer than two of its rows are in the FIFO or granted and on their way
+back. The flag is registered and applies to whatever request holds the
+register, staging reads included. No staging read is loaded in the cycle a
+frame starts, so the read of cell 2 finds the register free one cycle later.
+The buffer manager serves urgent reads first (``doc/buffer_manager.rst``,
+"Transmit read-ahead"). On a network port the express side's flag comes from
+the side reader only, and it also covers a cut-through read that holds the
+stream while the side reader is urgent. ``tb_tx_port`` fails when no read is
+ever flagged urgent.
+
 At a full grant rate two reads take about five cycles from response to
 response, which gives far more than the one cell per 6.55 cycles that a
 25 Gb/s side needs. The testbench checks that a side with its sink always

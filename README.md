@@ -132,9 +132,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
   reason there, and stay in the suite: `gate_accuracy` (one first start a
   cycle late on the 256-entry list of port 2, not traced), `psfp_errored`
-  (a 17-octet untagged runt on a filtered stream; the model is the suspect),
-  `tb_bm_cell_wait` (the wait for a pre-allocated cell passes its stated 27
-  cycles, 28 at the first failure and up to 102 over all phases, not traced),
+  (a 17-octet untagged runt on a filtered stream; the model is the suspect)
   and the cut-through test `ct_runt`.
 - Cut-through: `ct_runt` (R2) counts 80 frames in `COMMIT_COUNT[0]` where the
   model expects 100, because about 20 runts at 25 and 10 Gb/s leave stomped
@@ -145,15 +143,17 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   the claimed frame's last cell has been read. A stream gate's octet limit is
   checked only at the end record, so a cut-through frame over it is counted
   as discarded by stream filtering but sent.
-- The transmit sides do not drive the buffer manager's urgent read flag
-  (`rd_urgent_i` is tied low in `bj_tsn_switch`), so at 25 Gb/s in aligned
-  storms the first frame read of a side can come back late at frame start
-  (`tb_bm_storm` models the transmit rules and passes at its seed, but fails
-  by 0.9 cycles at seed 3). A hard frame-start bound needs deeper staging
-  (`doc/buffer_manager.rst`). The cut-through reader shares the express read
-  stream, which the bank bounds do not account for.
-- The header FIFO wait of a preemptable receive context has no hard bound;
-  express contexts have one.
+- The transmit frame start is on time only while at most three other sides
+  (four with a stolen write slot) are urgent at the bank of its first frame
+  read. That covers four 25 Gb/s ports starting together (`tb_bm_storm`
+  passes at seeds 1 to 6 with at least 2.1 cycles of slack), but not every
+  alignment of 18 sides. A hard bound needs deeper staging
+  (`doc/buffer_manager.rst`). The cut-through reader flags no urgent reads of
+  its own.
+- The write bound rose from 41 to 47 cycles with the stolen write slots. The
+  cut-through lead at 25 Gb/s egress (24 beats) was derived from 41 cycles
+  and needs 27 beats for 47. Until it changes, a 25 Gb/s cut-through frame can
+  run dry in the worst write wait.
 - `bj_gate_list.sv` is still about 720 lines. Time to close can read low in a
   cycle that a pending change cuts short or stretches, and an entry shorter
   than 32 cycles (after truncation by the cycle time) can delay the next
