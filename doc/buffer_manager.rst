@@ -389,9 +389,9 @@ at 10 Gb/s, and 25 Gb/s with 1 Gb/s) and once with broadcast only.
      - 41
      - not modeled
    * - Storms, all mixes
-     - 11
-     - 17
-     - 92 octets
+     - 12
+     - 15
+     - 97 octets
 
 In the aligned runs the readers also model the two transmit rules of the
 read-ahead section (the urgent flag and no staging read in a start cycle).

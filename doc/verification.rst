@@ -687,11 +687,15 @@ error fails the target.
      - ``bj_bm_arbiter``, full size (9 express, 9 preemptable, 21 write and
        discard requesters)
      - With requests held until granted, slots alternating from either phase
-       and the urgent flags free, no write or discard op waits more than 41
-       cycles, and no read more than 35 while it stays urgent or while no
-       read is urgent, the bounds of ``doc/buffer_manager.rst``. A read that
-       is not urgent while others are has no bound, and the proof states
-       none.
+       and the urgent flags free, no write or discard op waits more than 47
+       cycles (urgent reads may take one write slot in 16), and no read more
+       than 35 while it stays urgent or while no read is urgent, the bounds
+       of ``doc/buffer_manager.rst``. A read that is not urgent while others
+       are has no bound, and the proof states none.
+   * - ``fwd_arbiter``
+     - ``bj_fwd_arbiter``, all 18 receive contexts
+     - With headers held until taken, no header of an express or a
+       preemptable context waits more than 18 cycles for ``hdr_ready``.
    * - ``free_list``
      - ``bj_bm_free_list`` with ``BJ_FORMAL`` (4 rows a bank, 32 cells)
      - A row handed out is never owned already, the free count equals the
