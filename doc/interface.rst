@@ -1087,10 +1087,11 @@ the usual way, and no condition is looked at again later.
 
 The result of an express header reaches commit ``FWD_LAT`` (8) cycles after
 the header's handshake with forwarding. An express header leaves its FIFO
-one cycle after the second beat at the earliest and waits at most 10 cycles
-for forwarding, and the forwarding pipeline can also be held by PSFP table
-commands. So the decision comes 10 to 20 cycles after the second beat's
-handshake when no table command intervenes. A frame cut through keeps its
+one cycle after the second beat at the earliest and waits at most 18 cycles
+for forwarding (10 while no preemptable header waits), and the forwarding
+pipeline can also be held by PSFP table commands. So the decision comes 10 to
+28 cycles after the second beat's handshake when no table command
+intervenes. A frame cut through keeps its
 context's pending count up until its end record has retired it, so a frame
 right behind it on the same context is stored when its own decision comes
 first. The pending count of a stored frame drops at the earliest 17 cycles
