@@ -34,8 +34,9 @@ What the RTL does today:
   frame timestamps, 64-octet cells with two-ahead pointers, an FCS check on
   every frame, and discard of errored, runt and oversize frames.
 - Buffer manager with 16,384 cells in eight single-port banks. Each bank
-  alternates write and read slots, so a write or discard waits at most 41
-  cycles and a read at most 35, and one slot serves every reader of the same
+  alternates write and read slots, urgent transmit reads go first and may
+  take one write slot in 16, so a write or discard waits at most 47 cycles
+  and a read at most 35, and one slot serves every reader of the same
   cell. Read counts with same-address forwarding for multicast, and admission
   against per-context reserves, per-port and per-class thresholds.
 - Forwarding pipeline at one header per cycle and a fixed 8 cycles: VLAN table
