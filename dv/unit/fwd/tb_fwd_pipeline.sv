@@ -390,6 +390,7 @@ module tb_fwd_pipeline;
   logic [NUM_STREAMS-1:0] exp_ready = '0;
   int last_express = NUM_PORTS - 1;
   int last_preempt = NUM_PORTS - 1;
+  bit preempt_owed = 1'b0;
 
   function automatic bj_hdr_t random_header();
     logic [383:0] bits;
@@ -480,7 +481,8 @@ module tb_fwd_pipeline;
         end
       end
 
-      // Next grant: express group first, round-robin in each group
+      // Next grant: express group first unless the preemptable group is owed
+      // a grant, round-robin in each group
       waiting = hdr_valid & ~hdr_ready;
       for (int p = 0; p < 9; p++) begin
         express_req[p] = waiting[2*p];
@@ -488,15 +490,19 @@ module tb_fwd_pipeline;
       end
       exp_ready = '0;
       if (init_done) begin
-        if (express_req != 0) begin
+        if (preempt_req != 0 && (express_req == 0 || preempt_owed)) begin
+          winner = rr_pick(preempt_req, last_preempt);
+          last_preempt = winner;
+          exp_ready[2*winner+1] = 1'b1;
+          preempt_owed = 1'b0;
+        end else if (express_req != 0) begin
           winner = rr_pick(express_req, last_express);
           last_express = winner;
           exp_ready[2*winner] = 1'b1;
           if (preempt_req != 0) express_over_preempt++;
-        end else if (preempt_req != 0) begin
-          winner = rr_pick(preempt_req, last_preempt);
-          last_preempt = winner;
-          exp_ready[2*winner+1] = 1'b1;
+          preempt_owed = preempt_req != 0;
+        end else begin
+          preempt_owed = 1'b0;
         end
       end
 
