@@ -176,7 +176,11 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   manager misses by 3 ps before buffering; other units are not measured.
   Nothing has been placed and routed at full size (`make pnr` is not written).
 - The proofs of `make formal` cover single units: read counts, bank wait
-  bounds, one bank's free list and the selection rules. Cell ownership across
+  bounds, the header arbiter's wait bound, one bank's free list and the
+  selection rules. The bank arbiter job with the 47-cycle write bound (stolen
+  write slots) has not finished yet: two runs of ABC's PDR were stopped after
+  50 and 45 minutes without a result on a loaded machine, and simulation
+  reaches only 18 cycles of write wait with steals. Cell ownership across
   units, queue order, the express bound end to end and the gate engine's
   cycle-boundary rule are not proved, and `make coverage` is not written.
 - Multicast is limited to one queued copy per cycle for the whole switch.
