@@ -77,7 +77,8 @@ every cycle half the banks take writes first. The order in a slot is:
    * - Slot
      - Order
    * - Write slot
-     - writes and discards, then reads
+     - writes and discards, then reads (an urgent read may go first, see
+       below)
    * - Read slot
      - reads, then writes and discards
 
