@@ -57,7 +57,9 @@ function logic [4:0] sgate_state(int g);
   return regs.exists(addr) ? regs[addr][4:0] : 5'h1;
 endfunction
 
-// Header tuple of a frame; returns 0 for a frame too short to carry one
+// Header tuple of a frame; returns 0 for a frame too short to carry one. An untagged frame
+// needs octets 0-13 and a tagged one octets 0-17. A 17-octet tagged frame lacks the last
+// EtherType octet, which the specification leaves open, so the model takes it as unidentified.
 function bit psfp_tuple(bj_frame f, output logic [47:0] da, output logic [47:0] sa,
                         output logic [11:0] vid, output logic [2:0] pcp,
                         output logic [15:0] etype, output bit is_vid_tagged);
@@ -66,7 +68,8 @@ function bit psfp_tuple(bj_frame f, output logic [47:0] da, output logic [47:0] 
   int p;
   d = f.data;
   p = f.port;
-  if (d.size() < 18) return 0;
+  if (d.size() < 14) return 0;
+  if (is_tagged(d) && d.size() < 18) return 0;
   for (int i = 0; i < 6; i++) begin
     da[47-8*i-:8] = d[i];
     sa[47-8*i-:8] = d[6+i];
