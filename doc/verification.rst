@@ -401,13 +401,16 @@ reference model. For every frame that reaches a forwarding result it decides
 from the conditions of the specification whether the frame cuts through,
 using what it knows: the registers (``CT_ENABLE``, speeds, preemptable
 classes), the destinations, the stream filter's meter, the gate model's time
-to close, the copies still outstanding at each egress, the copies of stored
-frames (preemptable ones too) whose enqueue may fall within the 16-cycle
-guard before the decision, and the frame before in the same receive context. The decision comes about 10 cycles after the
-header's second beat, and a condition whose state may change within that
+to close, the express copies still outstanding at each egress, whose enqueue
+may fall within the 16-cycle guard before the decision, and the frame before
+in the same receive context. A preemptable copy goes to the other side of the
+egress and does not start the guard. The decision comes about 10 cycles after
+the header's second beat, and a condition whose state may change within that
 window (an egress that goes idle, a frame that may still be in commit, a gate
-near its close, two frames decided close together for one egress) makes the
-prediction "either". A frame that ends in error, or over its stream's max
+near its close, two frames from different contexts decided close together for
+one egress) makes the prediction "either". Frames of one context are decided
+in order, so a later frame never makes an earlier one of its context
+uncertain. A frame that ends in error, or over its stream's max
 SDU, gets a stomped copy when it cuts through and none when it is stored.
 
 A copy counts as cut through when its first beat was offered before the last
@@ -448,6 +451,11 @@ speed pair is printed as ``FIGURE ct_latency_<in>_to_<out>``.
        on other ports intact. A preemptable frame to the same egress may be
        enqueued within the guard, so at least 6 of the 12 failing frames and
        6 of their neighbours must cut through
+   * - ``ct_guard_preempt``
+     - A 64-octet stored frame enqueued to the egress at 16 offsets around
+       the decision of a cut-through frame to the same egress. Every frame
+       behind a preemptable copy must cut through, and at least one behind an
+       express copy must be stored
    * - ``ct_ring_free``
      - 160 frames at 1 Gb/s, four pairs, then ``FREE_CELLS`` at its idle value
    * - ``ct_runt``
@@ -510,9 +518,11 @@ Two scheduled-traffic tests still fail, each with its reason in
 selected 4 cycles before the first CCT with 22 ns to close, because the
 design's time to close ignores the pending list while no list runs. In
 ``gate_accuracy`` one first start on the 256-entry list of port 2 comes a
-cycle late. Of the new tests, ``psfp_errored`` fails on a question of the
-model (a 17-octet untagged runt identified by the design and not by the
-model), and ``table_reads`` fails because table reads still pause lookups.
+cycle late. Of the new tests, ``table_reads`` fails because table reads
+still pause lookups. ``psfp_errored`` failed on the model, which wanted 18
+octets before it identified a stream. An untagged frame only needs octets 0
+to 13, and octets past the end of a short frame read as zero, so a 17-octet
+runt is identified, and the test now passes.
 
 Ten cut-through tests passed on the merged design from the start
 (``ct_cond_disabled``, ``ct_cond_faster``, ``ct_cond_pending``,
@@ -527,21 +537,21 @@ one is a design failure and six were traced to the testbench:
 * ``ct_latency``, ``ct_slow`` and ``ct_fcs_stomp`` had frames stored behind a
   preemptable frame that their ingress had just sent to the same egress. The
   16-cycle guard of the decision counted every copy enqueued to the egress.
-  It now counts only copies of express classes, as the specification says.
-  The model still treats a preemptable enqueue inside the guard as leaving
-  the outcome open ("either"), which is looser than the specification, and
-  ``ct_fcs_stomp`` asks for 6 of its 12 failing frames to cut through rather
-  than all of them. ``ct_latency`` runs 20 rounds, so that at least 40
+  It now counts only copies of express classes, as the specification says,
+  and so does the model. ``ct_latency`` runs 20 rounds, so that at least 40
   frames are predicted to cut through.
 * ``ct_cond_queued`` sent its class 2 frame before its gate list ran, while
   every gate is open, so the frame left at once. It now starts at the list's
   base time.
 * ``ct_runt`` expected the transmitted runts in ``TX_BROADCAST``, because the
   statistics model added a frame below 64 octets to the size bucket before
-  the first. Such a frame is in no bucket. It still fails: ``COMMIT_COUNT[0]``
-  reads 80 where the model expects 100, because about 20 runts at 25 and
-  10 Gb/s leave stomped but are counted as receive-error drops, while the
-  specification counts a frame that cut through as enqueued.
+  the first. Such a frame is in no bucket. It then failed on
+  ``COMMIT_COUNT[0]``, 80 read against 100 expected. The design was right.
+  The model counted a stomped runt as enqueued at its prediction and again
+  when the good frame behind it on the same context made it uncertain and its
+  copy left. Frames of one context now never make each other uncertain,
+  because their decisions come in order, and a prediction that turns
+  uncertain takes its count back until a copy leaves.
 * ``ct_cond_busy`` failed in a run of an earlier testbench that sent its
   second frame 170 cycles after the first, inside the first frame's guard.
   It now waits 200 cycles.
@@ -567,7 +577,11 @@ tests of ``make test`` are:
    * - 1 to 1 Gb/s
      - 63 cycles
 
-``ct_runt`` still fails, with the reason in ``dv/tests/known_failures.txt``.
+With the guard modelled exactly, ``ct_fcs_stomp`` fails. A frame from port 2
+to port 3 that every condition allows is stored, shortly after port 2's
+preemptable context sent a frame to port 3. ``ct_guard_preempt`` sends such
+frames from another port and from the same port, so the two cases can be
+told apart.
 
 Two weak points of the gate model and the shaper test were found by reading
 them against the specification and are not fixed yet:

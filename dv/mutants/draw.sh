@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Draws one-line faults for a unit and appends them to dv/mutants/mutants.tsv.
-# Usage: draw.sh UNIT COUNT TEST FILE...
+# Usage: [MATCH=REGEX] draw.sh UNIT COUNT TEST FILE...
 # Lines are drawn with shuf from a fixed random source, half from control
 # lines and half from the others; each gets the first operator of the fixed
-# list in apply.py that changes it.
+# list in apply.py that changes it. MATCH keeps only the lines it matches,
+# to aim a draw at one function of a file.
 set -euo pipefail
 unit=$1; count=$2; test=$3; shift 3
 table=dv/mutants/mutants.tsv
@@ -17,6 +18,7 @@ candidates() {
 }
 
 all=$(candidates "$@")
+[ -z "${MATCH:-}" ] || all=$(grep -i -E "$MATCH" <<< "$all" || true)
 half=$(( (count + 1) / 2 ))
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
 

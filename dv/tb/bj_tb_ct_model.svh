@@ -6,15 +6,13 @@ localparam int CT_GATE_OCTETS = MAX_FRAME_OCTETS;
 
 // Windows of the dynamic conditions, in cycles. The decision comes 10 to 20 cycles after the
 // header's second beat (a header can wait up to 10 cycles for forwarding). A stored frame's
-// pending count drops no sooner than 17 cycles after its last beat, and its enqueue makes
-// commit count the egress busy for CT_ENQUEUE_GUARD cycles. A condition whose state may
-// change inside the decision window gives CT_EITHER.
+// pending count drops no sooner than 17 cycles after its last beat, and the enqueue of an
+// express copy makes commit count that egress busy for CT_ENQUEUE_GUARD cycles. A condition
+// whose state may change inside the decision window gives CT_EITHER.
 localparam int CT_DECIDE_AFTER = 10;
 localparam int CT_DECIDE_SLACK = 10;
 localparam int CT_COMMIT_MIN = 16;
 localparam int CT_ENQUEUE_GUARD = 16;
-localparam int CT_COMMIT_SLACK = 24;
-localparam int CT_END_MARGIN = 8;
 localparam int CT_IDLE_MARGIN = 24;
 localparam int CT_PENDING_CLEAR = 64;
 localparam int CT_GATE_MARGIN_NS = 50;
@@ -29,6 +27,7 @@ class bj_ct_frame;
   longint decide_min;
   longint decide_max;
   logic [8:0] dest;
+  logic [8:0] exp_dest;
   int pred;
   string reason;
   bit stomp;
@@ -45,9 +44,6 @@ class bj_ct_model;
   // Express copies per egress not yet left, and when the last one left
   bj_expect exp_out[NUM_NET_PORTS][$];
   longint exp_left[NUM_NET_PORTS];
-
-  // Stored frames with a preemptable copy per egress, whose enqueue also starts the guard
-  bj_ct_frame pre_out[NUM_NET_PORTS][$];
 
   // Last frame of each receive context
   longint ctx_last_end[NUM_STREAMS];
@@ -76,7 +72,6 @@ class bj_ct_model;
     frames.delete();
     foreach (exp_out[q]) begin
       exp_out[q].delete();
-      pre_out[q].delete();
       exp_left[q] = -1000;
     end
     foreach (ctx_last_end[s]) begin
@@ -175,7 +170,7 @@ class bj_ct_model;
       return CT_STORED;
     end
     if (metered) begin
-      why = "metered";
+      why = "metered, or its stream filter may discard it at the end";
       return CT_STORED;
     end
     for (int q = 0; q < NUM_PORTS; q++) begin
@@ -197,12 +192,13 @@ class bj_ct_model;
     // Dynamic conditions over the decision window
     pred = CT_CUT;
 
-    // Earlier frame of the context: in commit, or just enqueued to one of our egresses
+    // Earlier frame of the context: in commit, or just enqueued to one of our egresses. Only
+    // an express copy starts the enqueue guard, a preemptable one goes to the other side.
     if (prev_id >= 0) begin
       longint held;
       held = prev_end + CT_COMMIT_MIN;
       if (frames.exists(prev_id) && frames[prev_id].pred == CT_STORED &&
-          (frames[prev_id].dest & dest) != 0)
+          (frames[prev_id].exp_dest & dest) != 0)
         held += CT_ENQUEUE_GUARD;
       if (fr.decide_max < held) begin
         why = $sformatf("id %0d of the context awaits commit or was just enqueued", prev_id);
@@ -231,25 +227,6 @@ class bj_ct_model;
         end
         why  = $sformatf("egress %0d may be busy with id %0d", q, e.id);
         pred = CT_EITHER;
-      end
-      // Every copy commit enqueues to the egress, preemptable ones too, makes it busy for the
-      // guard. The enqueue of a stored frame comes a commit delay after its last beat.
-      while (pre_out[q].size() > 0 && rx_last_beat.exists(pre_out[q][0].id) &&
-             rx_last_beat[pre_out[q][0].id] + CT_COMMIT_MIN + CT_COMMIT_SLACK + CT_ENQUEUE_GUARD
-             < fr.decide_min - 1000)
-        void'(pre_out[q].pop_front());
-      foreach (pre_out[q][i]) begin
-        longint enq_min;
-        longint enq_max;
-        enq_min = rx_end_of(pre_out[q][i]) + CT_COMMIT_MIN - 2;
-        // An end still to come is estimated from the wire, and the receive FIFO can move it
-        if (!rx_last_beat.exists(pre_out[q][i].id)) enq_min -= CT_END_MARGIN;
-        enq_max = rx_end_of(pre_out[q][i]) + CT_COMMIT_MIN + CT_COMMIT_SLACK + CT_ENQUEUE_GUARD;
-        if (enq_min <= fr.decide_max && enq_max >= fr.decide_min) begin
-          why  = $sformatf("egress %0d may have just enqueued preemptable id %0d", q,
-                           pre_out[q][i].id);
-          pred = CT_EITHER;
-        end
       end
       if (exp_left[q] + CT_IDLE_MARGIN > fr.decide_min) begin
         why  = $sformatf("egress %0d went idle at cycle %0d", q, exp_left[q]);
@@ -290,6 +267,7 @@ class bj_ct_model;
     fr.decide_max = f.t_first + wire_cycles(fr.in_speed, KEEP_W) + 1 + CT_DECIDE_AFTER +
         CT_DECIDE_SLACK;
     fr.dest = dest;
+    fr.exp_dest = '0;
     fr.stomp = stomp;
     return fr;
   endfunction
@@ -310,30 +288,42 @@ class bj_ct_model;
     return fr;
   endfunction
 
+  // A frame predicted to cut through whose outcome turns uncertain. A stomped one was counted
+  // as enqueued at its prediction, so that count is taken back until a copy of it leaves, and
+  // its copies may now never show.
+  function void make_either(bj_ct_frame fr, string why);
+    if (fr.pred == CT_CUT) begin
+      predicted[CT_CUT]--;
+      predicted[CT_EITHER]++;
+    end
+    fr.pred = CT_EITHER;
+    fr.reason = why;
+    if (!fr.stomp) return;
+    if (fr.counted_cut) begin
+      m.commit[DROP_NONE]--;
+      m.commit[fr.stomp_cause]++;
+      fr.counted_cut = 0;
+    end
+    foreach (exp_out[q, i]) if (exp_out[q][i].ct == fr) exp_out[q][i].optional = 1;
+  endfunction
+
   // A copy the model expects. A decision close to that of an earlier frame that may cut
-  // through to the same egress makes both uncertain.
+  // through to the same egress makes both uncertain, unless both come from one context,
+  // whose results reach the decision in order.
   function void add_copy(bj_expect e, bj_ct_frame fr);
     int q;
     q = e.egress;
     e.ct = fr;
-    if (q < NUM_NET_PORTS && e.side != SIDE_EXP) pre_out[q].push_back(fr);
     if (q >= NUM_NET_PORTS || e.side != SIDE_EXP) return;
+    fr.exp_dest[q] = 1;
     if (fr.pred != CT_STORED)
       foreach (exp_out[q][i]) begin
         bj_ct_frame other;
         other = exp_out[q][i].ct;
         if (other != null && other != fr && other.pred != CT_STORED &&
-            fr.decide_min <= other.decide_max + CT_ENQUEUE_GUARD) begin
-          if (other.pred == CT_CUT) predicted[CT_CUT]--;
-          if (other.pred == CT_CUT) predicted[CT_EITHER]++;
-          other.pred = CT_EITHER;
-          other.reason = $sformatf("decided close to id %0d", fr.id);
-          if (fr.pred == CT_CUT) begin
-            predicted[CT_CUT]--;
-            predicted[CT_EITHER]++;
-            fr.pred = CT_EITHER;
-            fr.reason = $sformatf("decided close to id %0d", other.id);
-          end
+            other.ctx != fr.ctx && fr.decide_min <= other.decide_max + CT_ENQUEUE_GUARD) begin
+          make_either(other, $sformatf("decided close to id %0d", fr.id));
+          if (fr.pred == CT_CUT) make_either(fr, $sformatf("decided close to id %0d", other.id));
         end
       end
     if (e.stomp && fr.pred == CT_EITHER) e.optional = 1;

@@ -1227,7 +1227,7 @@ package bj_tb_pkg;
       // frame that cut through counts as enqueued whatever its end
       ct_pred = CT_STORED;
       if (ct != null) begin
-        ct_frame = ct.predict(f, cls, dest, flt >= 0 && filter_tbl[flt][20], stomp);
+        ct_frame = ct.predict(f, cls, dest, flt >= 0 && psfp_ct_hold(flt), stomp);
         ct_frame.stomp_cause = (err >= 0) ? DROP_RX_ERROR : DROP_MAX_SDU;
         ct_pred  = ct_frame.pred;
       end
@@ -1235,6 +1235,7 @@ package bj_tb_pkg;
       if (stomp && ct_pred == CT_CUT) begin
         commit[(err >= 0) ? DROP_RX_ERROR : DROP_MAX_SDU]--;
         commit[DROP_NONE]++;
+        ct_frame.counted_cut = 1;
       end
       for (int q = 0; q < NUM_PORTS; q++) begin
         if (dest[q]) begin

@@ -57,9 +57,8 @@ function logic [4:0] sgate_state(int g);
   return regs.exists(addr) ? regs[addr][4:0] : 5'h1;
 endfunction
 
-// Header tuple of a frame; returns 0 for a frame too short to carry one. An untagged frame
-// needs octets 0-13 and a tagged one octets 0-17. A 17-octet tagged frame lacks the last
-// EtherType octet, which the specification leaves open, so the model takes it as unidentified.
+// Header tuple of a frame; returns 0 for a frame too short to carry one. Octets past the end
+// of a short frame read as zero, which only matters for a 17-octet tagged frame.
 function bit psfp_tuple(bj_frame f, output logic [47:0] da, output logic [47:0] sa,
                         output logic [11:0] vid, output logic [2:0] pcp,
                         output logic [15:0] etype, output bit is_vid_tagged);
@@ -69,7 +68,6 @@ function bit psfp_tuple(bj_frame f, output logic [47:0] da, output logic [47:0] 
   d = f.data;
   p = f.port;
   if (d.size() < 14) return 0;
-  if (is_tagged(d) && d.size() < 18) return 0;
   for (int i = 0; i < 6; i++) begin
     da[47-8*i-:8] = d[i];
     sa[47-8*i-:8] = d[6+i];
@@ -79,7 +77,7 @@ function bit psfp_tuple(bj_frame f, output logic [47:0] da, output logic [47:0] 
   is_vid_tagged = kind == 2;
   vid = is_vid_tagged ? {d[14][3:0], d[15]} : 12'(port_reg(p, PREG_VLAN));
   pcp = (kind != 0) ? d[14][7:5] : 3'(port_reg(p, PREG_VLAN) >> 12);
-  etype = (kind != 0) ? {d[16], d[17]} : {d[12], d[13]};
+  etype = (kind == 0) ? {d[12], d[13]} : {d[16], (d.size() > 17) ? d[17] : 8'h00};
   return 1;
 endfunction
 
@@ -135,6 +133,19 @@ endfunction
 function bit is_trap(octets_t d);
   return d.size() >= 6 && d[0] == 8'h01 && d[1] == 8'h80 && d[2] == 8'hC2 && d[3] == 8'h00 &&
       d[4] == 8'h00 && d[5][7:4] == 4'h0;
+endfunction
+
+// A filtered frame that stream filtering could still discard at its end record is stored:
+// a meter, oversize blocking, a blocked filter, a gate octet limit, closing on an invalid
+// frame, or a gate already closed by either rule
+function bit psfp_ct_hold(int flt);
+  logic [255:0] fe;
+  int g;
+  fe = filter_tbl[flt];
+  g = int'(fe[19:14]);
+  return fe[20] || fe[29] || fe[30] ||
+      (psfp_gate_reg(g, PSFP_GATE_OCTET_MAX) & GATE_OCTETS_MAX) != 0 ||
+      psfp_gate_reg(g, PSFP_GATE_CTRL)[0] || psfp_gate_reg(g, PSFP_GATE_STATUS)[1:0] != 0;
 endfunction
 
 // Checks at commit for a frame with a destination; returns the drop cause or DROP_NONE and

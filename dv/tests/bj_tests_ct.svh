@@ -63,8 +63,11 @@ task ct_expect_cut(bj_frame f, int egress, string what);
   check(ct.frames.exists(f.id) && ct.frames[f.id].pred == CT_CUT, $sformatf(
         "%s: the model does not predict cut-through for id %0d (%s)", what, f.id,
         ct.frames.exists(f.id) ? ct.frames[f.id].reason : "not seen"));
-  check(ct_cut(f, egress), $sformatf("%s: id %0d to egress %0d did not cut through", what, f.id,
-                                     egress));
+  check(ct_cut(f, egress), $sformatf(
+        "%s: id %0d of %0d octets to egress %0d did not cut through (%s)", what, f.id,
+        f.data.size(), egress, tx_start_cycle.exists(longint'(f.id) * 16 + egress) ?
+        $sformatf("first beat out %0d cycles after the first in", ct.copy_latency(f.id, egress)) :
+        "no copy left"));
 endtask
 
 // For a frame whose background traffic may make its egress busy at the decision: the model
@@ -450,6 +453,76 @@ task test_ct_fcs_stomp();
         neighbour_cuts));
 endtask
 
+// The 16-cycle enqueue guard counts express copies only. A short stored frame is enqueued to
+// the egress just before the decision of a cut-through frame to the same egress, at offsets
+// that sweep the guard window. A preemptable copy must not stop the cut-through, and an
+// express copy must stop it at least once.
+task test_ct_guard_preempt();
+  int express_stored;
+  longint first_offset;
+  longint last_offset;
+  ct_setup(ct_fast_speeds);
+  ct_background_class();
+  ct_port(3, CT_SPEED_25G, 0);
+  ct_single(0, 2, 1, "frame to an idle egress");
+  first_offset = 1000;
+  last_offset = -1000;
+  for (int n = 0; n < 16; n++) begin
+    bj_frame ahead;
+    bj_frame f;
+    longint start;
+    longint offset;
+    start = cycle + 60;
+    ahead = ct_frame(64, 2, 3, CT_BACKGROUND_PCP);
+    f = ct_frame(1200, 2, 0);
+    send(3, SIDE_PRE, ahead, start - 4 - 2 * n);
+    ct_send(0, f, start);
+    wait_quiet();
+    ct_expect_cut(f, 2, $sformatf("frame %0d cycles behind a preemptable copy to its egress",
+                                  4 + 2 * n));
+    offset = tx_start_cycle[longint'(ahead.id)*16+2] - f.t_first;
+    if (offset < first_offset) first_offset = offset;
+    if (offset > last_offset) last_offset = offset;
+  end
+  $display("FIGURE ct_guard_preempt_offsets %0d to %0d cycles %s", first_offset, last_offset,
+           "from the cut-through first beat in to the preemptable copy out");
+
+  // The preemptable frame comes from the ingress port of the cut-through frame
+  for (int n = 0; n < 16; n++) begin
+    bj_frame ahead;
+    bj_frame f;
+    longint start;
+    start = cycle + 60;
+    ahead = ct_frame(64 + 16 * n, 2, 0, CT_BACKGROUND_PCP);
+    f = ct_frame(1200, 2, 0);
+    send(0, SIDE_PRE, ahead, start - 4 - 2 * n);
+    ct_send(0, f, start);
+    wait_quiet();
+    ct_expect_cut(f, 2, $sformatf(
+                  "frame %0d cycles behind a preemptable copy from its own port to its egress",
+                  4 + 2 * n));
+  end
+  express_stored = 0;
+  for (int n = 0; n < 16; n++) begin
+    bj_frame ahead;
+    bj_frame f;
+    longint start;
+    start = cycle + 60;
+    ahead = ct_frame(64, 2, 3);
+    f = ct_frame(1200, 2, 0);
+    ct_send(3, ahead, start - 4 - 2 * n);
+    ct_send(0, f, start);
+    wait_quiet();
+    ct_expect_stored(ahead, 2, "frame from a port without cut-through");
+    if (!ct_cut(f, 2)) express_stored++;
+  end
+  $display("FIGURE ct_guard_express_stored %0d of 16 frames behind an express copy",
+           express_stored);
+  check(express_stored > 0, "no frame behind a just enqueued express copy was stored");
+  ct_port(3, CT_SPEED_25G, 1);
+  ct_finish();
+endtask
+
 // R1: a long run of 1 Gb/s frames through the ring frees every cell
 task test_ct_ring_free();
   int speeds[NUM_NET_PORTS] = '{
@@ -653,6 +726,7 @@ task run_ct_test(string name);
     "ct_cond_pending": test_ct_cond_pending();
     "ct_cond_disabled": test_ct_cond_disabled();
     "ct_fcs_stomp": test_ct_fcs_stomp();
+    "ct_guard_preempt": test_ct_guard_preempt();
     "ct_ring_free": test_ct_ring_free();
     "ct_runt": test_ct_runt();
     "ct_two_claims": test_ct_two_claims();
