@@ -674,6 +674,68 @@ feature lands, under the name given here.
        against the model
      - DR4
 
+Planted faults
+--------------
+
+``make mutants`` applies every row of ``dv/mutants/mutants.tsv`` to a copy of
+the repository and runs the test named in the row there. A row is drawn by
+``dv/mutants/draw.sh`` from the lines of the named files, and ``MATCH`` can aim
+a draw at the lines of one function, as for the editor's FCS path below. A
+row whose test is ``tb_top:<name>`` builds the top-level testbench in the copy
+and runs that test with seed 1.
+
+The cut-through units and the statistics RAM pipelines got these rows, each
+run with ``dv/mutants/run.sh ct stats``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Unit
+     - Test
+     - Result
+   * - M51, M52
+     - ``bj_commit_ct`` (candidate flag, static conditions)
+     - ``tb_commit``
+     - Killed
+   * - M53, M54
+     - ``bj_rx_ct_prog`` (reset of ``done`` and ``active``)
+     - ``tb_rx_adapter``
+     - Killed
+   * - M55, M56, M57
+     - ``bj_tx_ct_reader``
+     - ``tb_tx_ct``
+     - Killed
+   * - M62
+     - ``bj_tx_editor`` (FCS of an edited frame)
+     - ``tb_tx_ct``
+     - Not finished when this was written
+   * - M58, M59, M60, M61
+     - ``bj_mgmt_stat_ram``, ``bj_mgmt_stat_merge``
+     - ``tb_mgmt``
+     - M58 survived, M59 and M60 killed, M61 not finished
+
+M58 keeps a dead stage-3 operation of the statistics pipeline live in stage 4.
+``tb_mgmt`` clears counters in the middle of traffic and checks the clear
+boundary exactly, and still passes. The equivalence proof of the module did
+not finish in 900 s, so it is waived as a survivor until we know whether a
+stale row always hides the forwarded sum.
+
+M39 makes a stage register of the stream gate check come out of reset valid.
+We built the top-level testbench with it and ran ``psfp_gate_reset``, which
+reads every gate's ``GATE_OCTETS`` right after reset and checks a one-frame
+octet limit. The test passes at seeds 1, 2 and 38, so the fault stays waived,
+now as a fault the top level does not see, and its row keeps ``tb_psfp``.
+M45 and M46 are killed by the reset checks that ``tb_time_gate`` gains with
+the gate engine's register split. Their waivers go when those checks are in
+this tree.
+
+The twelve new rows all use unit testbenches, which take one to two minutes
+each to build on a quiet machine, so they add about six minutes to the sixteen
+that ``make mutants`` took before with four jobs. The whole table was not
+rerun after these rows were added, only the rows of ``ct``, ``stats`` and
+``psfp``.
+
 Proofs
 ------
 

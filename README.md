@@ -131,20 +131,16 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
   reason there, and stay in the suite: `gate_accuracy` (one first start a
-  cycle late on the 256-entry list of port 2, not traced), `psfp_errored`
-  (a 17-octet untagged runt on a filtered stream; the model is the suspect),
-  `tb_bm_cell_wait` (the wait for a pre-allocated cell passes its stated 27
-  cycles, 28 at the first failure and up to 102 over all phases, not traced),
-  and the cut-through test `ct_runt`.
-- Cut-through: `ct_runt` (R2) counts 80 frames in `COMMIT_COUNT[0]` where the
-  model expects 100, because about 20 runts at 25 and 10 Gb/s leave stomped
-  but are counted as receive-error drops. The reference model treats the
-  16-cycle enqueue guard as counting every copy to the egress, while the
-  specification now counts express copies only, so it accepts either outcome
-  where the two differ. A claimed side starts no stored express frame until
-  the claimed frame's last cell has been read. A stream gate's octet limit is
-  checked only at the end record, so a cut-through frame over it is counted
-  as discarded by stream filtering but sent.
+  cycle late on the 256-entry list of port 2), `tb_bm_cell_wait` (the wait
+  for a pre-allocated cell passes its stated 27 cycles, 28 at the first
+  failure and up to 102 over all phases, not traced), and the cut-through
+  test `ct_fcs_stomp`.
+- Cut-through: in `ct_fcs_stomp` a frame that every condition allows is
+  stored shortly after its ingress port's preemptable context sent a frame
+  to the same egress (not traced yet). A claimed side starts no stored
+  express frame until the claimed frame's last cell has been read. A stream
+  gate's octet limit is checked only at the end record, so a cut-through
+  frame over it is counted as discarded by stream filtering but sent.
 - The transmit sides do not drive the buffer manager's urgent read flag
   (`rd_urgent_i` is tied low in `bj_tsn_switch`), so at 25 Gb/s in aligned
   storms the first frame read of a side can come back late at frame start
@@ -161,14 +157,14 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   copy-back times given there are worked out, not measured.
 - Stream filtering does not rewrite DEI of yellow frames and has no wildcard
   filters. A flood on one meter commits at least 14 frames in 16 cycles.
-- Planted faults: three survivors are waived with their reasons in
-  `dv/mutants/waivers.txt`, one more than the two the requirements allow.
-  M39 (a stream gate's octet count after reset) should be caught by
-  `psfp_gate_reset`, which has not been run against it. M46 shows that no
-  test reads the gate engine's config error flag right after reset, and M45
-  changes an error output only in the cycle after reset. Rows M22 and M29
-  left the table because their lines are gone. No faults are drawn yet for
-  the statistics RAMs and the cut-through units.
+- Planted faults: four survivors are waived with their reasons in
+  `dv/mutants/waivers.txt`, two more than the requirements allow. M39 (a
+  stream gate's octet count after reset) survives `psfp_gate_reset` at three
+  seeds, and M58 (a dead operation of the statistics pipeline made live)
+  survives `tb_mgmt`. Neither is settled. M45 and M46 are killed by the gate
+  engine's reset checks of `tb_time_gate`, and their waivers go once those
+  checks are merged. Rows M22 and M29 left the table because their lines are
+  gone.
 - Timing: the whole switch was synthesized only on the RTL before the queue
   manager's RAM change and cut-through (`doc/timing.rst`). Of the current
   RTL the queue manager meets timing after buffering (474 ps) and the buffer
