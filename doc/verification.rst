@@ -709,11 +709,11 @@ run with ``dv/mutants/run.sh ct stats``:
    * - M62
      - ``bj_tx_editor`` (FCS of an edited frame)
      - ``tb_tx_ct``
-     - Not finished when this was written
+     - Killed
    * - M58, M59, M60, M61
      - ``bj_mgmt_stat_ram``, ``bj_mgmt_stat_merge``
      - ``tb_mgmt``
-     - M58 survived, M59 and M60 killed, M61 not finished
+     - M58 survived, M59, M60 and M61 killed
 
 M58 keeps a dead stage-3 operation of the statistics pipeline live in stage 4.
 ``tb_mgmt`` clears counters in the middle of traffic and checks the clear
@@ -727,8 +727,8 @@ reads every gate's ``GATE_OCTETS`` right after reset and checks a one-frame
 octet limit. The test passes at seeds 1, 2 and 38, so the fault stays waived,
 now as a fault the top level does not see, and its row keeps ``tb_psfp``.
 M45 and M46 are killed by the reset checks that ``tb_time_gate`` gains with
-the gate engine's register split. Their waivers go when those checks are in
-this tree.
+the gate engine's register split (both rows rerun with ``run.sh`` on a copy of
+that change). Their waivers go when those checks are in this tree.
 
 The twelve new rows all use unit testbenches, which take one to two minutes
 each to build on a quiet machine, so they add about six minutes to the sixteen
