@@ -577,11 +577,15 @@ tests of ``make test`` are:
    * - 1 to 1 Gb/s
      - 63 cycles
 
-With the guard modelled exactly, ``ct_fcs_stomp`` fails. A frame from port 2
-to port 3 that every condition allows is stored, shortly after port 2's
-preemptable context sent a frame to port 3. ``ct_guard_preempt`` sends such
-frames from another port and from the same port, so the two cases can be
-told apart.
+With the guard modelled exactly, ``ct_fcs_stomp`` fails, and the fault is in
+the test. Its neighbour frames are now predicted to cut through, and
+``ct_expect_cut`` tells a cut copy by its start before the frame's last beat
+in. A 422-octet neighbour at 25 Gb/s left 44 cycles after its first beat,
+which fits cut-through, but its last beat came in at 43. The rule only holds
+for frames longer on the wire than the 64-cycle target, as in the scoreboard's
+own check, so the test needs longer frames. ``ct_guard_preempt`` shows that a
+preemptable copy from another port or from the same port never stops a
+cut-through.
 
 Two weak points of the gate model and the shaper test were found by reading
 them against the specification and are not fixed yet:

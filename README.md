@@ -135,9 +135,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   for a pre-allocated cell passes its stated 27 cycles, 28 at the first
   failure and up to 102 over all phases, not traced), and the cut-through
   test `ct_fcs_stomp`.
-- Cut-through: in `ct_fcs_stomp` a frame that every condition allows is
-  stored shortly after its ingress port's preemptable context sent a frame
-  to the same egress (not traced yet). A claimed side starts no stored
+- Cut-through: `ct_fcs_stomp` tells a cut copy by its start before the
+  frame's last beat in, which fails for its shorter neighbour frames (a test
+  fault, not yet fixed). A claimed side starts no stored
   express frame until the claimed frame's last cell has been read. A stream
   gate's octet limit is checked only at the end record, so a cut-through
   frame over it is counted as discarded by stream filtering but sent.
