@@ -1354,25 +1354,28 @@ figure depends on the egress speed only.
    * - Egress speed
      - Beats received before the first beat is offered
    * - 25 Gb/s
-     - 24
+     - 27
    * - 10 Gb/s
-     - 10
+     - 11
    * - 2.5 Gb/s
      - 3
    * - 1 Gb/s
      - 1
 
 This lead keeps a frame from running dry when the ingress context stops
-taking beats for a while. A cell write can wait 41 cycles, and the context
+taking beats for a while. A cell write can wait 47 cycles, and the context
 keeps taking beats into its second cell buffer for four beats of that wait,
 so with the 2-cycle check the ingress can stand still for at most
-``43 - 4 * r_in`` cycles, where ``r_in`` is the ingress time per beat
+``49 - 4 * r_in`` cycles, where ``r_in`` is the ingress time per beat
 (1.64, 4.10, 16.4 and 41.0 cycles at 25, 10, 2.5 and 1 Gb/s). A reader that
 starts ``k`` beats behind and sends one beat every ``r_out`` cycles rides out
 that pause when ``k * r_out - r_in`` is at least the pause. The table takes
-the worst ingress speed allowed for each egress speed (ingress never slower
-than egress). For example at 25 Gb/s to 25 Gb/s the pause is 36.4 cycles and
-``k`` = 24 gives 37.7. After a pause the MAC's receive FIFO delivers one beat
+the fastest ingress for each egress speed, which gives the longest pause
+(42.4 cycles). For example at 25 Gb/s to 25 Gb/s ``k`` = 27 gives 42.6, and
+at 25 to 10 Gb/s ``k`` = 11 gives 43.5. At 1 Gb/s egress one beat is enough
+although the formula asks for 1.1, because a pause starts only after the
+context has taken the eight beats of two cells, and by then a 1 Gb/s reader
+has sent at most one of them. After a pause the MAC's receive FIFO delivers one beat
 per cycle, so the ingress regains its lead faster than the reader spends it.
 
 The first beat also waits until a few beats are at hand, in the ring or in
@@ -1431,11 +1434,11 @@ read but not yet sent, which is 65 cycles of a 10 Gb/s egress and covers the
 35-cycle read wait with a read in flight.
 
 The ring depth follows from the bank bounds. A beat that has left the ring is
-only readable once its cell is written (up to 41 cycles of write wait and 2 of
+only readable once its cell is written (up to 47 cycles of write wait and 2 of
 check after the cell's fourth beat) and read (up to 35 cycles of wait and
-``RD_LAT``), so up to 81 cycles after the cell's last beat arrived. The ring
-must therefore hold ``81 / r_in + 3`` beats for a reader that trails by more
-than the ring, which is 53 beats at 25 Gb/s ingress, 23 at 10 Gb/s and 9 at
+``RD_LAT``), so up to 87 cycles after the cell's last beat arrived. The ring
+must therefore hold ``87 / r_in + 3`` beats for a reader that trails by more
+than the ring, which is 57 beats at 25 Gb/s ingress, 25 at 10 Gb/s and 9 at
 2.5 Gb/s, all within the 64 beats of ``CT_RING_BEATS``. A reader that trails
 by fewer beats than the ring always finds its beats there.
 

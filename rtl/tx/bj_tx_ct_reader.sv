@@ -64,8 +64,8 @@ module bj_tx_ct_reader
   // Lead in beats before the first beat is offered
   function automatic logic [BEAT_IDX_W-1:0] lead_of(input bj_speed_e speed);
     case (speed)
-      SPEED_25G: return BEAT_IDX_W'(24);
-      SPEED_10G: return BEAT_IDX_W'(10);
+      SPEED_25G: return BEAT_IDX_W'(27);
+      SPEED_10G: return BEAT_IDX_W'(11);
       SPEED_2G5: return BEAT_IDX_W'(3);
       default:   return BEAT_IDX_W'(1);
     endcase

@@ -277,8 +277,8 @@ module tb_tx_ct
 
   function automatic int lead_beats();
     case (cfg.speed)
-      SPEED_25G: return 24;
-      SPEED_10G: return 10;
+      SPEED_25G: return 27;
+      SPEED_10G: return 11;
       SPEED_2G5: return 3;
       default:   return 1;
     endcase
