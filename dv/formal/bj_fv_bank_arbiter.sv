@@ -2,14 +2,18 @@
 // express readers, 9 preemptable readers and 21 writers and discard lanes.
 // Every requester holds its request until granted, as the bank's clients
 // do, the slots alternate from either phase, and the urgent flags are free.
-// We count the cycles each request waits and prove the bounds the
-// specification states: every write and discard op, every read that stays
-// urgent while it waits, and every read while no read is urgent.
+// We count the wait of one requester per group, picked freely at reset and
+// then fixed, so the proof covers every requester while the solver only
+// carries three wait counters. With a counter for each of the 39 and the
+// steal gap counter, PDR found no proof in over an hour.
 
 module bj_fv_bank_arbiter (
     input logic        clk_i,
     input logic        rst_ni,
     input logic        phase_i,
+    input logic [ 3:0] exp_sel_i,
+    input logic [ 3:0] pre_sel_i,
+    input logic [ 4:0] write_sel_i,
     input logic [ 8:0] exp_req_i,
     input logic [ 8:0] exp_urgent_i,
     input logic [ 8:0] pre_req_i,
@@ -20,9 +24,14 @@ module bj_fv_bank_arbiter (
   localparam int NumExp = 9;
   localparam int NumPre = 9;
   localparam int NumWrite = 21;
+  localparam int ExpSelW = 4;
+  localparam int PreSelW = 4;
+  localparam int WriteSelW = 5;
   localparam int WaitW = 6;
-  localparam int ReadBound = 35;
   localparam int WriteBound = 47;
+  localparam int ReadBound = 35;
+  localparam int ExpNoPreBound = 17;
+  localparam int ExpAloneBound = 8;
 
   logic write_slot_q;
   logic [NumExp-1:0] exp_gnt;
@@ -51,10 +60,20 @@ module bj_fv_bank_arbiter (
   logic started_q = 1'b0;
   always_ff @(posedge clk_i) started_q <= 1'b1;
 
-  // Slots alternate from the phase taken at reset
+  // Slot phase and tracked requesters, taken at reset
+  logic [ExpSelW-1:0] exp_sel_q;
+  logic [PreSelW-1:0] pre_sel_q;
+  logic [WriteSelW-1:0] write_sel_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) write_slot_q <= phase_i;
-    else write_slot_q <= !write_slot_q;
+    if (!rst_ni) begin
+      write_slot_q <= phase_i;
+      exp_sel_q <= exp_sel_i;
+      pre_sel_q <= pre_sel_i;
+      write_sel_q <= write_sel_i;
+    end else begin
+      write_slot_q <= !write_slot_q;
+    end
   end
 
   // Requests held until granted
@@ -76,75 +95,82 @@ module bj_fv_bank_arbiter (
 
   always_comb begin
     assume (rst_ni == started_q);
+    assume (exp_sel_i < ExpSelW'(NumExp));
+    assume (pre_sel_i < PreSelW'(NumPre));
+    assume (write_sel_i < WriteSelW'(NumWrite));
     assume ((exp_req_i & exp_held_q) == exp_held_q);
     assume ((pre_req_i & pre_held_q) == pre_held_q);
     assume ((write_req_i & write_held_q) == write_held_q);
   end
 
-  // Cycles waited by the request of each requester, and whether the read
-  // stayed urgent, or saw no urgent read anywhere, since it was raised
+  // Cycles waited by each tracked request, and whether since it was raised
+  // the read stayed urgent, saw no urgent read anywhere, saw no preemptable
+  // read, or saw neither preemptable reads nor writes
   logic any_urgent;
-  logic [NumExp-1:0][WaitW-1:0] exp_wait_q;
-  logic [NumPre-1:0][WaitW-1:0] pre_wait_q;
-  logic [NumWrite-1:0][WaitW-1:0] write_wait_q;
-  logic [NumExp-1:0] exp_urgent_q;
-  logic [NumPre-1:0] pre_urgent_q;
-  logic [NumExp-1:0] exp_calm_q;
-  logic [NumPre-1:0] pre_calm_q;
+  logic pre_any;
+  logic write_any;
+  logic exp_waits;
+  logic pre_waits;
+  logic write_waits;
+  logic [WaitW-1:0] exp_wait_q;
+  logic [WaitW-1:0] pre_wait_q;
+  logic [WaitW-1:0] write_wait_q;
+  logic exp_urgent_q;
+  logic pre_urgent_q;
+  logic exp_calm_q;
+  logic pre_calm_q;
+  logic exp_no_pre_q;
+  logic exp_alone_q;
 
   assign any_urgent = ((exp_req_i & exp_urgent_i) | (pre_req_i & pre_urgent_i)) != '0;
+  assign pre_any = pre_req_i != '0;
+  assign write_any = write_req_i != '0;
+  assign exp_waits = exp_req_i[exp_sel_q] && !exp_gnt[exp_sel_q];
+  assign pre_waits = pre_req_i[pre_sel_q] && !pre_gnt[pre_sel_q];
+  assign write_waits = write_req_i[write_sel_q] && !write_gnt[write_sel_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       exp_wait_q <= '0;
       pre_wait_q <= '0;
       write_wait_q <= '0;
-      exp_urgent_q <= '1;
-      pre_urgent_q <= '1;
-      exp_calm_q <= '1;
-      pre_calm_q <= '1;
+      exp_urgent_q <= 1'b1;
+      pre_urgent_q <= 1'b1;
+      exp_calm_q <= 1'b1;
+      pre_calm_q <= 1'b1;
+      exp_no_pre_q <= 1'b1;
+      exp_alone_q <= 1'b1;
     end else begin
-      for (int i = 0; i < NumExp; i++) begin
-        if (exp_req_i[i] && !exp_gnt[i]) begin
-          exp_wait_q[i] <= exp_wait_q[i] + 1'b1;
-          exp_urgent_q[i] <= exp_urgent_q[i] && exp_urgent_i[i];
-          exp_calm_q[i] <= exp_calm_q[i] && !any_urgent;
-        end else begin
-          exp_wait_q[i] <= '0;
-          exp_urgent_q[i] <= 1'b1;
-          exp_calm_q[i] <= 1'b1;
-        end
-      end
-      for (int i = 0; i < NumPre; i++) begin
-        if (pre_req_i[i] && !pre_gnt[i]) begin
-          pre_wait_q[i] <= pre_wait_q[i] + 1'b1;
-          pre_urgent_q[i] <= pre_urgent_q[i] && pre_urgent_i[i];
-          pre_calm_q[i] <= pre_calm_q[i] && !any_urgent;
-        end else begin
-          pre_wait_q[i] <= '0;
-          pre_urgent_q[i] <= 1'b1;
-          pre_calm_q[i] <= 1'b1;
-        end
-      end
-      for (int i = 0; i < NumWrite; i++) begin
-        write_wait_q[i] <= write_req_i[i] && !write_gnt[i] ? write_wait_q[i] + 1'b1 : '0;
-      end
+      exp_wait_q <= exp_waits ? exp_wait_q + 1'b1 : '0;
+      pre_wait_q <= pre_waits ? pre_wait_q + 1'b1 : '0;
+      write_wait_q <= write_waits ? write_wait_q + 1'b1 : '0;
+      exp_urgent_q <= !exp_waits || exp_urgent_q && exp_urgent_i[exp_sel_q];
+      pre_urgent_q <= !pre_waits || pre_urgent_q && pre_urgent_i[pre_sel_q];
+      exp_calm_q <= !exp_waits || exp_calm_q && !any_urgent;
+      pre_calm_q <= !pre_waits || pre_calm_q && !any_urgent;
+      exp_no_pre_q <= !exp_waits || exp_no_pre_q && !pre_any;
+      exp_alone_q <= !exp_waits || exp_alone_q && !pre_any && !write_any;
     end
   end
 
+  // Wait bounds
+  logic exp_bounded;
+  logic pre_bounded;
+  logic exp_no_pre;
+  logic exp_alone;
+
+  assign exp_bounded = exp_urgent_q && exp_urgent_i[exp_sel_q] || exp_calm_q && !any_urgent;
+  assign pre_bounded = pre_urgent_q && pre_urgent_i[pre_sel_q] || pre_calm_q && !any_urgent;
+  assign exp_no_pre = exp_bounded && exp_no_pre_q && !pre_any;
+  assign exp_alone = exp_no_pre && exp_alone_q && !write_any;
+
   always_comb begin
     if (rst_ni) begin
-      for (int i = 0; i < NumExp; i++) begin
-        if (exp_urgent_q[i] && exp_urgent_i[i] || exp_calm_q[i] && !any_urgent) begin
-          assert (exp_wait_q[i] <= WaitW'(ReadBound));
-        end
-      end
-      for (int i = 0; i < NumPre; i++) begin
-        if (pre_urgent_q[i] && pre_urgent_i[i] || pre_calm_q[i] && !any_urgent) begin
-          assert (pre_wait_q[i] <= WaitW'(ReadBound));
-        end
-      end
-      for (int i = 0; i < NumWrite; i++) assert (write_wait_q[i] <= WaitW'(WriteBound));
+      assert (write_wait_q <= WaitW'(WriteBound));
+      if (exp_bounded) assert (exp_wait_q <= WaitW'(ReadBound));
+      if (pre_bounded) assert (pre_wait_q <= WaitW'(ReadBound));
+      if (exp_no_pre) assert (exp_wait_q <= WaitW'(ExpNoPreBound));
+      if (exp_alone) assert (exp_wait_q <= WaitW'(ExpAloneBound));
     end
   end
 
