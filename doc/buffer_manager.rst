@@ -129,6 +129,9 @@ grant, for every requester of every group aiming at one bank:
      - 8 urgent reads of its own group and 9 of the other, one read slot
        every 2 cycles, plus the phase
 
+The ``bank_arbiter`` job of ``make formal`` proves every bound of the table
+at full size.
+
 The write bound counts the write slots a waiting write can see. It needs the
 20 others and itself, and among those 21 + S slots at most one in eight is
 stolen, so S = 3 and the wait is 2 x (20 + 3) + 1 = 47 cycles. A stolen slot

@@ -688,10 +688,18 @@ error fails the target.
        discard requesters)
      - With requests held until granted, slots alternating from either phase
        and the urgent flags free, no write or discard op waits more than 47
-       cycles (urgent reads may take one write slot in 16), and no read more
-       than 35 while it stays urgent or while no read is urgent, the bounds
-       of ``doc/buffer_manager.rst``. A read that is not urgent while others
-       are has no bound, and the proof states none.
+       cycles (urgent reads may take one write slot in 16). A read that stays
+       urgent while it waits, or that sees no urgent read, waits at most 35
+       cycles. Such an express read waits at most 17 cycles while no
+       preemptable read is raised, and 8 while only express reads are. These
+       are the bounds of ``doc/buffer_manager.rst``. The harness counts the
+       wait of one requester per group, chosen freely at reset and then held,
+       which covers every requester and keeps the state small enough for PDR
+       to finish in under a minute on one core. A read that is not urgent
+       while others are has no bound, and the proof states none. Each bound
+       lowered by one cycle fails, and so does the arbiter with a steal gap
+       counter that never reloads (write bound, at step 52). A read that stays
+       urgent also meets 34 cycles, which the harness does not assert.
    * - ``fwd_arbiter``
      - ``bj_fwd_arbiter``, all 18 receive contexts
      - With headers held until taken, no header of an express or a
