@@ -83,7 +83,7 @@ module bj_tx_adapter
   logic [NUM_SIDES-1:0][TagW-1:0] fetch_tag;
   logic [NUM_SIDES-1:0] fetch_done;
   logic [NUM_SIDES-1:0] fetch_grant;
-  bj_cell_row_t fetch_row;
+  bj_cell_row_t [NUM_SIDES-1:0] fetch_row;
 
   logic [NUM_SIDES-1:0] cell_valid;
   logic [NUM_SIDES-1:0] cell_ready;
@@ -203,7 +203,7 @@ module bj_tx_adapter
         .stage_tag_o  (fetch_tag[s]),
         .stage_done_o (fetch_done[s]),
         .stage_grant_i(fetch_grant[s]),
-        .stage_row_i  (fetch_row),
+        .stage_row_i  (fetch_row[s]),
         .cell_valid_i (cell_valid[s]),
         .cell_ready_o (cell_ready[s]),
         .cell_row_i   (cell_row[s]),

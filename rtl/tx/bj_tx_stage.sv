@@ -2,7 +2,8 @@
 // head is popped into a free entry as soon as there is one, so the next frame
 // of a class is staged while the current one is on the wire. Cells 0 and 1 of
 // an entry are read back to back (from desc.head and desc.second) through the
-// read stream of the class's side and land in a 32-row RAM. Frames start from
+// read stream of the class's side and land in a 32-row RAM, kept as two copies
+// so that both sides can start a frame in the same cycle. Frames start from
 // the front entry, which stays locked until the fetcher has read its rows. A
 // cut-through descriptor stages nothing, because its cells may not be written
 // yet.
@@ -38,7 +39,7 @@ module bj_tx_stage
     input  logic         [  NUM_SIDES-1:0][TagW-1:0] fetch_tag_i,
     input  logic         [  NUM_SIDES-1:0]           fetch_done_i,
     output logic         [  NUM_SIDES-1:0]           fetch_grant_o,
-    output bj_cell_row_t                             fetch_row_o,
+    output bj_cell_row_t [  NUM_SIDES-1:0]           fetch_row_o,
     // Front entry of every class
     output logic         [NUM_CLASSES-1:0]           staged_o,
     output logic         [NUM_CLASSES-1:0]           held_o,
@@ -94,8 +95,6 @@ module bj_tx_stage
   bj_class_t write_class;
   logic write_entry;
   logic write_cell;
-  logic ram_re;
-  logic [TagW-1:0] ram_raddr;
 
   // Cells to stage per entry
   always_comb begin
@@ -179,25 +178,24 @@ module bj_tx_stage
   assign write_entry = ram_write.tag[1];
   assign write_cell = ram_write.tag[0];
 
-  // Fetch port, express side first
-  assign fetch_grant_o[SIDE_EXP] = fetch_valid_i[SIDE_EXP];
-  assign fetch_grant_o[SIDE_PRE] = fetch_valid_i[SIDE_PRE] && !fetch_valid_i[SIDE_EXP];
-  assign ram_re = |fetch_valid_i;
-  assign ram_raddr = fetch_valid_i[SIDE_EXP] ? fetch_tag_i[SIDE_EXP] : fetch_tag_i[SIDE_PRE];
+  // One staged-row copy per side, written together
+  for (genvar s = 0; s < NUM_SIDES; s++) begin : g_copy
+    assign fetch_grant_o[s] = fetch_valid_i[s];
 
-  bj_ram_tp #(
-      .DEPTH(NUM_CLASSES * Entries * 2),
-      .WIDTH(RowW)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (ram_we),
-      .waddr_i(ram_write.tag),
-      .wdata_i(ram_write.row),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
-      .rdata_o(fetch_row_o)
-  );
+    bj_ram_tp #(
+        .DEPTH(NUM_CLASSES * Entries * 2),
+        .WIDTH(RowW)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .we_i   (ram_we),
+        .waddr_i(ram_write.tag),
+        .wdata_i(ram_write.row),
+        .re_i   (fetch_valid_i[s]),
+        .raddr_i(fetch_tag_i[s]),
+        .rdata_o(fetch_row_o[s])
+    );
+  end
 
   // Entry state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -279,6 +277,9 @@ module bj_tx_stage
   end
 
   `BJ_ASSERT(StageWriteHeld, ram_we |-> valid_q[write_class][write_entry])
+  `BJ_ASSERT(StageFetchTagsApart,
+             fetch_valid_i[SIDE_EXP] && fetch_valid_i[SIDE_PRE]
+             |-> fetch_tag_i[SIDE_EXP][TagW-1:2] != fetch_tag_i[SIDE_PRE][TagW-1:2])
   `BJ_ASSERT(StageOneWriteFlow,
              !(req_fire[SIDE_EXP] && req_fire[SIDE_PRE] && pick[SIDE_EXP] == pick[SIDE_PRE]))
   `BJ_ASSERT(

@@ -11,6 +11,7 @@ module tb_tx_port
 
   localparam int WatchdogCycles = 3_000_000;
   localparam int MaxExpressDelay = 8;
+  localparam int FirstBeatDelay = 4;
   localparam int RandomFrames = 1500;
   localparam int GearboxFrames = 400;
   localparam int MaxOutstanding = 14;
@@ -150,6 +151,10 @@ module tb_tx_port
   real worst_rate = 1.0;
   int first_cycle[NUM_SIDES];
   int beat_count[NUM_SIDES];
+  int select_cycle[NUM_SIDES][$];
+  bit select_joint[NUM_SIDES][$];
+  int select_checks = 0;
+  int joint_starts = 0;
 
   // Monitor state
   logic elig_prev = 1'b0;
@@ -603,6 +608,30 @@ module tb_tx_port
       end
       preempt_prev = cfg.preempt;
 
+      // Both sides selected together
+      // Timed on the management port only, with preemption active and no hold. On a network
+      // port the preemptable first beat can wait much longer after a joint selection.
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (dut.start[s]) select_cycle[s].push_back(cycle);
+        if (dut.start[s])
+          select_joint[s].push_back(DutPort == MGMT_PORT && &dut.start && preempt_active
+                                    && !hold_req);
+      end
+      if (&dut.start) joint_starts++;
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (tx_frame[s]) begin
+          automatic int d;
+          if (select_cycle[s].size() == 0) $fatal(1, "side %0d first beat without a selection", s);
+          d = cycle - select_cycle[s].pop_front();
+          if (select_joint[s].pop_front()) begin
+            if (d != FirstBeatDelay)
+              $fatal(1, "side %0d first beat %0d cycles after a joint selection, want %0d", s, d,
+                     FirstBeatDelay);
+            select_checks++;
+          end
+        end
+      end
+
       // Frame starts: the first beat tells which class front went
       for (int s = 0; s < NUM_SIDES; s++) begin
         if (tx_frame[s] != (tx_valid[s] && !started[s]))
@@ -950,6 +979,9 @@ module tb_tx_port
     // Frames of three cells and more start with reads flagged urgent
     if (urgent_reads == 0) $fatal(1, "no read was flagged urgent");
     $display("%s: %0d urgent reads", TbName, urgent_reads);
+    if (DutPort == MGMT_PORT && select_checks == 0) $fatal(1, "no joint selection was timed");
+    $display("%s: %0d first beats timed after %0d joint selections", TbName, select_checks,
+             joint_starts);
     $display("PASS %s: %0d checks", TbName, checks);
     $finish;
   end
