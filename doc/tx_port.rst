@@ -197,7 +197,9 @@ Prefetch and staging
 
 Each class has two entries, and each entry holds one popped descriptor and
 two rows of the staging RAM, a ``bj_ram_tp`` of 32 rows addressed by class,
-entry and cell. An entry is in one of three states:
+entry and cell. The RAM is kept as two copies written together, one read by
+each side's fetcher, so the two sides can start frames in the same cycle and
+both offer their first beat 4 cycles after selection. An entry is in one of three states:
 
 .. list-table::
    :header-rows: 1
@@ -282,8 +284,7 @@ the requests.
 Fetcher and editor
 ------------------
 
-The fetcher takes rows 0 and 1 from the staging RAM (the express side has
-priority on its read port) and the rest from the cell FIFO, into a current
+The fetcher takes rows 0 and 1 from its own copy of the staging RAM and the rest from the cell FIFO, into a current
 and a next row register. It cuts the current row into beats by its ``count``
 field. When a row arrives while both registers are empty, its first beat is
 offered in the same cycle, which saves a cycle at the start of every frame.
@@ -366,8 +367,7 @@ pulses in that cycle. For an express frame that becomes eligible in cycle 0:
      - ``tvalid`` with the first beat, ``tx_first``
 
 The delay is 4 cycles whatever the preemptable side is doing, because the
-express side has its own read stream, fetcher and editor and wins the staging
-RAM read port. A frame selected early is offered 1 or 2 cycles after it
+express side has its own read stream, fetcher, editor and staging RAM copy. A frame selected early is offered 1 or 2 cycles after it
 becomes eligible.
 
 Back-to-back frames of a side are 3 idle cycles apart. The next frame is
