@@ -450,7 +450,14 @@ speed pair is printed as ``FIGURE ct_latency_<in>_to_<out>``.
        endings, each stomped, with the next frame of the context and frames
        on other ports intact. A preemptable frame to the same egress may be
        enqueued within the guard, so at least 6 of the 12 failing frames and
-       6 of their neighbours must cut through
+       6 of their neighbours must cut through. The failing frames and the
+       neighbours are at least 813 octets long, so a cut copy always starts
+       before their last beat in
+   * - ``ct_cond_psfp``
+     - A filtered frame is stored while its filter has ``BLOCK_OVERSIZE`` set
+       or its stream gate has ``GATE_OCTET_MAX`` not 0, and cuts through with
+       neither (with no max SDU, or one above the frame). An unfiltered frame
+       cuts through while the filter holds
    * - ``ct_guard_preempt``
      - A 64-octet stored frame enqueued to the egress at 16 offsets around
        the decision of a cut-through frame to the same egress. Every frame

@@ -414,7 +414,8 @@ task test_ct_cond_disabled();
 endtask
 
 // Stomped endings: bad FCS, tuser, over the stream's max SDU (frames to port 3 above 1,000
-// octets); the frames around them must be intact
+// octets); the frames around them must be intact. The checked frames are long enough on the
+// wire for a cut-through copy to start before their last beat.
 task test_ct_fcs_stomp();
   int all_ports[$] = '{0, 1, 2, 3, 4, 5, 6, 7};
   int bad_cuts;
@@ -434,11 +435,11 @@ task test_ct_fcs_stomp();
     longint start;
     start = cycle + 10;
     ct_background(all_ports, 1, 64, 300);
-    bad = ct_frame(rnd_range(400, 1518), 1, 0);
+    bad = ct_frame(rnd_range(ct_long_octets(CT_SPEED_25G), 1518), 1, 0);
     if (n % 3 == 1) bad.tuser = 1;
     else bad = ct_bad_fcs(bad);
     after = ct_frame(rnd_range(300, 1200), 1, 0);
-    neighbour = ct_frame(rnd_range(300, 1200), 3, 2);
+    neighbour = ct_frame(rnd_range(ct_long_octets(CT_SPEED_25G), 1200), 3, 2);
     ct_send(0, bad, start);
     ct_send(0, after, start);
     ct_send(2, neighbour, start);
@@ -451,6 +452,38 @@ task test_ct_fcs_stomp();
   check(bad_cuts >= 6 && neighbour_cuts >= 6, $sformatf(
         "only %0d of 12 failing frames and %0d of 12 neighbours cut through", bad_cuts,
         neighbour_cuts));
+endtask
+
+// Stream filtering: a filter that may still discard a frame at its end holds it for store
+// and forward, a max SDU alone does not. Frames from port 0 to port 1 pass filter 2 and its
+// stream gate 2.
+task test_ct_cond_psfp();
+  ct_setup(ct_fast_speeds);
+  psfp_write(TBL_STREAM_ID, 2, sid_da_vid(station_mac(1), 1, 2));
+  sgate_set(2, 1);
+
+  // No max SDU, then one above the frame
+  psfp_write(TBL_FILTER, 2, filter_word(0, 2));
+  ct_single(0, 1, 1, "filter without max SDU");
+  psfp_write(TBL_FILTER, 2, filter_word(1500, 2));
+  ct_single(0, 1, 1, "filter with only a max SDU");
+
+  // Oversize blocking
+  psfp_write(TBL_FILTER, 2, filter_word(1500, 2) | (256'(1) << 29));
+  ct_single(0, 1, 0, "filter with BLOCK_OVERSIZE");
+  psfp_write(TBL_FILTER, 2, filter_word(1500, 2));
+  ct_single(0, 1, 1, "filter with BLOCK_OVERSIZE cleared");
+
+  // Gate octet limit, set far above the traffic so no frame is discarded
+  psfp_gate_write(2, PSFP_GATE_OCTET_MAX, GATE_OCTETS_MAX);
+  ct_single(0, 1, 0, "stream gate with GATE_OCTET_MAX");
+  psfp_gate_write(2, PSFP_GATE_OCTET_MAX, 0);
+  ct_single(0, 1, 1, "stream gate with GATE_OCTET_MAX cleared");
+
+  // Unfiltered frames to another egress are not affected
+  psfp_gate_write(2, PSFP_GATE_OCTET_MAX, GATE_OCTETS_MAX);
+  ct_single(0, 2, 1, "unfiltered frame while filter 2 holds");
+  ct_finish();
 endtask
 
 // The 16-cycle enqueue guard counts express copies only. A short stored frame is enqueued to
@@ -726,6 +759,7 @@ task run_ct_test(string name);
     "ct_cond_pending": test_ct_cond_pending();
     "ct_cond_disabled": test_ct_cond_disabled();
     "ct_fcs_stomp": test_ct_fcs_stomp();
+    "ct_cond_psfp": test_ct_cond_psfp();
     "ct_guard_preempt": test_ct_guard_preempt();
     "ct_ring_free": test_ct_ring_free();
     "ct_runt": test_ct_runt();
