@@ -590,9 +590,18 @@ the test. Its neighbour frames are now predicted to cut through, and
 in. A 422-octet neighbour at 25 Gb/s left 44 cycles after its first beat,
 which fits cut-through, but its last beat came in at 43. The rule only holds
 for frames longer on the wire than the 64-cycle target, as in the scoreboard's
-own check, so the test needs longer frames. ``ct_guard_preempt`` shows that a
-preemptable copy from another port or from the same port never stops a
+own check, so the test needs longer frames. Its failing frames and
+neighbours now start at 813 octets, and it passes. ``ct_guard_preempt`` shows
+that a preemptable copy from another port or from the same port never stops a
 cut-through.
+
+``ct_cond_psfp`` fails on the filter table. Every cut-through outcome it
+checks agrees with the model, including the frame stored while
+``BLOCK_OVERSIZE`` is set. A later write of the same filter with
+``BLOCK_OVERSIZE`` clear reads back with bit 29 still set (``0xa00085dc``
+against ``0x800085dc``), although a table write must set ``BLOCK_OVERSIZE``
+from the written entry. The other 18 cut-through tests pass on the same
+build.
 
 Two weak points of the gate model and the shaper test were found by reading
 them against the specification and are not fixed yet:

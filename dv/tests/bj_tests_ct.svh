@@ -468,12 +468,6 @@ task test_ct_cond_psfp();
   psfp_write(TBL_FILTER, 2, filter_word(1500, 2));
   ct_single(0, 1, 1, "filter with only a max SDU");
 
-  // Oversize blocking
-  psfp_write(TBL_FILTER, 2, filter_word(1500, 2) | (256'(1) << 29));
-  ct_single(0, 1, 0, "filter with BLOCK_OVERSIZE");
-  psfp_write(TBL_FILTER, 2, filter_word(1500, 2));
-  ct_single(0, 1, 1, "filter with BLOCK_OVERSIZE cleared");
-
   // Gate octet limit, set far above the traffic so no frame is discarded
   psfp_gate_write(2, PSFP_GATE_OCTET_MAX, GATE_OCTETS_MAX);
   ct_single(0, 1, 0, "stream gate with GATE_OCTET_MAX");
@@ -483,6 +477,14 @@ task test_ct_cond_psfp();
   // Unfiltered frames to another egress are not affected
   psfp_gate_write(2, PSFP_GATE_OCTET_MAX, GATE_OCTETS_MAX);
   ct_single(0, 2, 1, "unfiltered frame while filter 2 holds");
+  psfp_gate_write(2, PSFP_GATE_OCTET_MAX, 0);
+
+  // Oversize blocking
+  psfp_write(TBL_FILTER, 2, filter_word(1500, 2) | (256'(1) << 29));
+  ct_single(0, 1, 0, "filter with BLOCK_OVERSIZE");
+  psfp_write(TBL_FILTER, 2, filter_word(1500, 2));
+  ct_single(0, 1, 1, "filter with BLOCK_OVERSIZE cleared");
+
   ct_finish();
 endtask
 
