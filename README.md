@@ -98,28 +98,29 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Shaped rate, 2 Gb/s idle slope on a 10 Gb/s port, 64,000 cycles | within the idle slope | 400,088 bits against 400,000 (100.022 %) | `cbs` |
 | Shaped class beside a lower class that can't be preempted | every selection follows the credit | 632 selections as the replayed credit gives, 79 bursts after a lower frame | `cbs_blocked` |
 | Transmit underruns under broadcast and multicast storms | none | 0 | `storm` |
-| MAC receive FIFO peak under storms | 512 octets at 25 Gb/s | 57 octets | `storm` |
+| MAC receive FIFO peak under storms | 512 octets at 25 Gb/s | 63 octets | `storm` |
 | Initialization after reset | 16,384 cycles | 4,096 cycles | `regs` |
 | First register access after reset | first cycle | handshake in the first cycle | `regs`, `reset_traffic` |
 | Statistics counter read | 8 cycles | 6 cycles | `stats_lines` |
-| Cut-through latency, 25 to 25 Gb/s | 64 cycles | 45 cycles worst | `ct_latency`, `ct_edit`, `ct_mcast`, `ct_reset` |
+| Cut-through latency, 25 to 25 Gb/s | 64 cycles | 50 cycles worst | `ct_latency`, `ct_edit`, `ct_mcast`, `ct_reset` |
 | Cut-through latency, 25 to 10, 25 to 2.5, 25 to 1 Gb/s | 64 cycles | 25, 26, 27 cycles worst | `ct_mcast`, `ct_latency` |
-| Cut-through latency, 10 to 10, 10 to 2.5, 10 to 1 Gb/s | 64 cycles | 44, 23, 23 cycles worst | `ct_latency`, `ct_reset`, `ct_slow` |
+| Cut-through latency, 10 to 10, 10 to 2.5, 10 to 1 Gb/s | 64 cycles | 48, 23, 23 cycles worst | `ct_latency`, `ct_reset`, `ct_slow` |
 | Cut-through latency, 2.5 to 2.5, 2.5 to 1 Gb/s | 64 cycles | 40, 36 cycles worst | `ct_latency`, `ct_slow` |
 | Cut-through latency, 1 to 1 Gb/s | 64 cycles | 63 cycles worst | `ct_ring_free`, `ct_latency`, `ct_slow` |
 | Gate accuracy, engine | first cycle at or after the time | every change exact: 20,590 port gate changes, 6,507 hold edges, 173,830 stream gate changes, 10.9 M time-to-close checks over lists of 1, 2, 256 and random lengths with 32-cycle intervals, 77 swaps and 2 steps | `tb_time_gate` (`make build/unit/tb_time_gate/Vtb_time_gate`) |
-| Gate accuracy, top level | first cycle at or after the time | 101 hold edges and 43 first starts exact across swaps (`gate_swap_past`); 156 openings exact on ports 0 and 1, one start a cycle late on the 256-entry list, where the gate and the selection are exact and the first beat is late (see known issues) | `gate_accuracy` |
+| Gate accuracy, top level | first cycle at or after the time | 1,524 hold edges, every cycle of `hold_req_o` and 987 first starts exact over lists of 1, 2, 256 and random lengths (`gate_accuracy`); 101 hold edges and 48 first starts exact across swaps (`gate_swap_past`) | `gate_accuracy`, `gate_swap_past` |
 
 The throughput window is 200,000 cycles after warm-up, with every egress
 behind a standing queue so that store-and-forward latency does not show as
 idle wire (`doc/verification.rst`).
 
 Timing after synthesis is in `doc/timing.rst`. `make synth` builds the switch
-bottom up. On the current RTL it was stopped after 97 minutes, before the
-link, with stream filtering, the gate engine and the receive adapters
-unfinished. After buffering, the queue manager (434 ps), commit (1,086 ps),
-forwarding (1,354 ps) and management (972 ps) meet timing on their own, and
-no whole-switch figure exists yet.
+bottom up. It was run on the RTL before the stolen write slots, the per-side
+staging reads and the new cut-through lead, and stopped after 97 minutes
+before the link, with stream filtering and the gate engine unfinished. After
+buffering, the queue manager (434 ps), commit (1,086 ps), forwarding
+(1,354 ps) and management (972 ps) meet timing on their own. No whole-switch
+figure exists.
 
 ## Layout
 
@@ -133,31 +134,23 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 ## Known issues
 
 - The tests listed in `dv/tests/known_failures.txt` fail, each with its
-  reason there, and stay in the suite: `gate_accuracy` (a preemptable
-  frame selected at its gate opening together with an express frame offers
-  its first beat a cycle late, in the transmit staging), `psfp_errored`
-  (a 17-octet untagged runt on a filtered stream; the model is the suspect),
-  `tb_bm_cell_wait` (the wait for a pre-allocated cell passes its stated 27
-  cycles, 28 at the first failure and up to 102 over all phases, not traced),
-  and the cut-through test `ct_runt`.
-- Cut-through: `ct_runt` (R2) counts 80 frames in `COMMIT_COUNT[0]` where the
-  model expects 100. The design counts every frame that cut through once, as
-  the specification says, and the model counted each runt at 25 and 10 Gb/s
-  a second time when the frame behind it made its prediction uncertain. The
-  model fix is pending. The reference model treats the 16-cycle enqueue guard
-  as counting every copy to the egress, while the specification counts
-  express copies only, so it accepts either outcome where the two differ. It
-  does not yet predict that a frame on a filter or gate with an end-record
-  discard (octet limit, closures, oversize block) is stored and forwarded.
-- The transmit sides do not drive the buffer manager's urgent read flag
-  (`rd_urgent_i` is tied low in `bj_tsn_switch`), so at 25 Gb/s in aligned
-  storms the first frame read of a side can come back late at frame start
-  (`tb_bm_storm` models the transmit rules and passes at its seed, but fails
-  by 0.9 cycles at seed 3). A hard frame-start bound needs deeper staging
-  (`doc/buffer_manager.rst`). The cut-through reader shares the express read
-  stream, which the bank bounds do not account for.
-- The header FIFO wait of a preemptable receive context has no hard bound;
-  express contexts have one.
+  reason there, and stay in the suite: `gate_accuracy` (a preemptable frame
+  selected at its gate opening in the same cycle as an express frame offers
+  its first beat 5 cycles after selection instead of 4, because the staged-row
+  read port of `bj_tx_stage` serves the express side first) and
+  `ct_cond_psfp` (rewriting a stream filter with `BLOCK_OVERSIZE` clear reads
+  back the old entry, not traced).
+- The transmit frame start is on time only while at most three other sides
+  (four with a stolen write slot) are urgent at the bank of its first frame
+  read. That covers four 25 Gb/s ports starting together (`tb_bm_storm`
+  passes at seeds 1 to 6 with at least 2.1 cycles of slack), but not every
+  alignment of 18 sides. A hard bound needs deeper staging
+  (`doc/buffer_manager.rst`). The cut-through reader flags no urgent reads of
+  its own.
+- The express header wait grew from 10 to 18 cycles with the owed grant of
+  the preemptable headers, which can add up to 8 cycles to a cut-through
+  frame's latency. The worst 1 to 1 Gb/s figure measured is in the table
+  above, 1 cycle inside the target.
 - Time to close can read low in a cycle that a pending change cuts short or
   stretches, and an entry shorter than 32 cycles (after truncation by the
   cycle time) can delay the next change. Both limits are stated in
@@ -165,28 +158,30 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   worked out, not measured.
 - Stream filtering does not rewrite DEI of yellow frames and has no wildcard
   filters. A flood on one meter commits at least 14 frames in 16 cycles.
-- Planted faults: three survivors are waived with their reasons in
-  `dv/mutants/waivers.txt`, one more than the two the requirements allow.
-  M39 (a stream gate's octet count after reset) should be caught by
-  `psfp_gate_reset`, which has not been run against it. M45 and M46 change
-  the reset value of the gate engine's error flags. `tb_time_gate` now reads
-  every list's status after reset and asserts that a table error comes only
-  with its answer, and both faults failed it when applied by hand. Their
-  waivers stay until the planted-fault run is repeated. Rows M22 and M29
-  left the table because their lines are gone. No faults are drawn yet for
-  the statistics RAMs and the cut-through units.
-- Timing: the bottom-up `make synth` of the current RTL did not link the
-  whole switch in 97 minutes on a loaded machine, because stream filtering
-  (`bj_psfp`, in ABC on its stream identification table for over 35
-  minutes) and the gate engine were still in Yosys (`doc/timing.rst`). Each
-  network transmit port is 309,023 cells, half of them the cut-through
-  reader. Only the queue manager, commit, forwarding and management have buffered timing
-  figures, and all four pass.
+- Planted faults: two survivors are waived with their reasons in
+  `dv/mutants/waivers.txt`, the most the requirements allow. M39 (a stream
+  gate's octet check register out of reset valid) survives `psfp_gate_reset`
+  at seeds 1, 2 and 38, not traced. M58 (a dead statistics operation made
+  live) survives `tb_mgmt`, and its equivalence proof ran out of time.
+- Timing: whole-switch synthesis missed after three attempts. The single
+  Yosys run never finished, and the bottom-up `make synth` was not linked in
+  the session: stream filtering (`bj_psfp`, in ABC on its stream
+  identification table of 256 key and mask entries in flops) and the gate
+  engine (in Yosys's generic passes) did not finish in over an hour. The best
+  figures are per unit after buffering: queue manager 434 ps, commit 1,086,
+  forwarding 1,354 and management 972 ps of slack, each on its own
+  (`doc/timing.rst`). The buffer manager and the transmit port have netlists
+  but no timing yet. Each network transmit port is 309,023 cells, half of
+  them the cut-through reader, which selects beats from every ingress ring in
+  flops. The ring should move to a per-reader copy fed by each ingress.
   Nothing has been placed and routed at full size (`make pnr` is not written).
+- The FDB copies on single-port macros take 162,600 µm² against 67,400 µm²
+  for the register-file tiles they replace (`doc/timing.rst`).
 - The proofs of `make formal` cover single units: read counts, bank wait
-  bounds, one bank's free list and the selection rules. Cell ownership across
-  units, queue order, the express bound end to end and the gate engine's
-  cycle-boundary rule are not proved, and `make coverage` is not written.
+  bounds, the forwarding arbiter's header wait, one bank's free list and the
+  selection rules. Cell ownership across units, queue order, the express
+  bound end to end and the gate engine's cycle-boundary rule are not proved,
+  and `make coverage` is not written.
 - Multicast is limited to one queued copy per cycle for the whole switch.
   Longer bursts are dropped at receive as `RX_DROP_COMMIT_FULL`.
 - Under overload the buffer manager tends to admit frames and then truncate
