@@ -136,22 +136,26 @@ cell. The time is the wall time of the Yosys run (step ``1_2_yosys``).
      - 309,023
      - 33 min
    * - ``bj_psfp``
-     - not finished
-     - more than 75 min
+     - 475,241
+     - 46 min (second run)
    * - ``bj_time_gate``
      - not finished
-     - more than 55 min
+     - more than 94 min (second run)
    * - ``bj_tx_port``, port 8
      - 143,037
      - 12 min
    * - ``bj_rx_adapter``, port 0
-     - not finished
-     - more than 5 min
+     - 91,401
+     - 2 min (second run)
    * - ``bj_rx_adapter``, port 8
-     - not started
-     -
+     - 66,537
+     - second run
 
-The eight finished netlists hold 1.77 million cells. In every finished unit
+A second run of ``make synth`` on the same RTL, with two Yosys jobs and the
+finished netlists reused, completed ``bj_psfp`` and both receive adapters.
+``bj_time_gate`` was still in ABC, mapping its list walkers one by one,
+when that run was stopped after 94 minutes, so the link step was again not
+reached. The first run's eight finished netlists hold 1.77 million cells. In every finished unit
 run ABC took 60 to 72 % of the Yosys time, and most of the rest went to the
 ``opt`` rounds. ``bj_buffer_manager`` took 60 minutes to its netlist in the
 earlier round, run alone under a similar load, and now takes 27.
