@@ -116,8 +116,9 @@ idle wire (`doc/verification.rst`).
 
 Timing after synthesis is in `doc/timing.rst`. `make synth` builds the switch
 bottom up. It was run on the RTL before the stolen write slots, the per-side
-staging reads and the new cut-through lead, and stopped after 97 minutes
-before the link, with stream filtering and the gate engine unfinished. After
+staging reads and the new cut-through lead. Two runs gave every unit netlist
+but the gate engine's, which was still in ABC after 94 minutes, so the switch
+was not linked. After
 buffering, the queue manager (434 ps), commit (1,086 ps), forwarding
 (1,354 ps) and management (972 ps) meet timing on their own. No whole-switch
 figure exists.
@@ -164,10 +165,10 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   at seeds 1, 2 and 38, not traced. M58 (a dead statistics operation made
   live) survives `tb_mgmt`, and its equivalence proof ran out of time.
 - Timing: whole-switch synthesis missed after three attempts. The single
-  Yosys run never finished, and the bottom-up `make synth` was not linked in
-  the session: stream filtering (`bj_psfp`, in ABC on its stream
-  identification table of 256 key and mask entries in flops) and the gate
-  engine (in Yosys's generic passes) did not finish in over an hour. The best
+  Yosys run never finished, and the bottom-up `make synth` was not linked:
+  two runs finished every unit netlist but the gate engine's, which was
+  still in ABC mapping its list walkers after 94 minutes. Stream filtering
+  (475,241 cells) took 46 minutes. The best
   figures are per unit after buffering: queue manager 434 ps, commit 1,086,
   forwarding 1,354 and management 972 ps of slack, each on its own
   (`doc/timing.rst`). The buffer manager and the transmit port have netlists
