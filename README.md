@@ -159,11 +159,14 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   worked out, not measured.
 - Stream filtering does not rewrite DEI of yellow frames and has no wildcard
   filters. A flood on one meter commits at least 14 frames in 16 cycles.
-- Planted faults: two survivors are waived with their reasons in
-  `dv/mutants/waivers.txt`, the most the requirements allow. M39 (a stream
-  gate's octet check register out of reset valid) survives `psfp_gate_reset`
-  at seeds 1, 2 and 38, not traced. M58 (a dead statistics operation made
-  live) survives `tb_mgmt`, and its equivalence proof ran out of time.
+- Planted faults: three survivors are waived with their reasons in
+  `dv/mutants/waivers.txt`, one more than the two the requirements allow.
+  M38 (a stream filter hit flag out of reset set) was killed by `tb_psfp`
+  before the filter started exporting its cut-through hold flags and now
+  survives it, not traced. M39 (a stream gate's octet check register out of
+  reset valid) survives `psfp_gate_reset` at seeds 1, 2 and 38, not traced.
+  M58 (a dead statistics operation made live) survives `tb_mgmt`, and its
+  equivalence proof ran out of time.
 - Timing: whole-switch synthesis missed after three attempts. The single
   Yosys run never finished, and the bottom-up `make synth` was not linked:
   two runs finished every unit netlist but the gate engine's, which was
