@@ -1,7 +1,8 @@
 # OpenROAD flow design configuration for ASAP7. UNIT picks the top module
 # (default: the whole switch), REDUCED=1 adds BJ_REDUCED. STEP=top builds the
 # switch top with the units as black boxes, and STEP=link reads the finished
-# netlists of NETLISTS instead of synthesizing.
+# netlists of NETLISTS instead of synthesizing. STEP=pnr keeps a layout
+# run (make pnr) in a variant folder of its own.
 
 BJ_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 UNIT ?= bj_tsn_switch
@@ -64,7 +65,7 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement, used only by the placement trial
+# Floorplan and placement, for the placement trial and make pnr
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
