@@ -509,7 +509,8 @@ a frame's stream from its header, and the stream's filter then names a maximum
 SDU, a stream gate and optionally a flow meter. The gate is looked at as the
 header passes the forwarding pipeline. The maximum SDU, the gate's octet limit
 and the meter are applied at commit, where the frame length is known. A frame
-that matches no stream, or whose filter is disabled, passes unfiltered.
+that matches no stream can still be filtered by its priority through a
+wildcard filter. A frame that finds no filter passes unfiltered.
 
 Directed host frames and trapped frames are never identified. Every other
 frame is, from these header fields:
@@ -618,6 +619,34 @@ The filter table (target 6) has 256 entries indexed by the stream handle.
    * - [31]
      - ``ENABLE``
      - Filter in use; a frame whose filter has ``ENABLE`` 0 is not filtered
+   * - [32]
+     - ``WILDCARD``
+     - The filter takes unidentified frames of priority ``PRIORITY`` instead
+       of the frames of stream handle f
+   * - [35:33]
+     - ``PRIORITY``
+     - Priority (PCP) of the frames a wildcard filter takes
+
+A frame is given its filter as follows. A frame that matches a stream
+identification entry uses filter f, where f is the entry's handle, and it is
+filtered when that filter has ``ENABLE`` 1 and ``WILDCARD`` 0. Its filter is
+never a wildcard one, even when filter f is disabled or is itself a wildcard
+filter, and then the frame passes unfiltered. A frame that matches no entry
+uses the wildcard filter of its priority: the lowest-numbered filter with
+``ENABLE`` 1, ``WILDCARD`` 1 and ``PRIORITY`` equal to the PCP of the
+frame's identification tuple (the tag's PCP, or ``DEFAULT_PCP`` when the
+frame is untagged). When there is none, the frame passes unfiltered. So an
+identified stream always comes ahead of the wildcards, as the more specific
+filter in IEEE 802.1Q clause 8.6.5.3 does, and among wildcard filters of one
+priority the lowest index wins.
+
+As an example, take an identification entry for DA 02-00-00-00-00-01 with
+handle 5, filter 5 enabled, and filters 10 and 40 enabled as wildcards for
+priority 3. A frame to that DA uses filter 5 whatever its PCP. An
+unidentified frame with PCP 3 uses filter 10, and one with PCP 5 is not
+filtered. At commit a frame taken by a wildcard filter is treated like an
+identified frame of that filter, so the counters, maximum SDU, gate, meter
+and oversize block are those of the wildcard filter.
 
 At commit a filtered frame meets these checks in order, and the first that
 applies decides its outcome:
@@ -788,14 +817,35 @@ meter last updated at tick u:
 
 A frame comes in yellow when ``COLOR_AWARE`` is set and its DEI is 1, and
 green otherwise. Red frames take no tokens, and yellow frames discarded by
-``DROP_YELLOW`` take theirs. Yellow frames are forwarded with their DEI
-unchanged. The tick t of a frame is sampled in the commit stage, and a
-reference model should allow one tick of refill per frame of difference.
+``DROP_YELLOW`` take theirs. The tick t of a frame is sampled in the commit
+stage, and a reference model should allow one tick of refill per frame of difference.
 Commit takes one frame per cycle, but it leaves a gap of one or two cycles
 when a frame would follow a frame of the same meter by one or two cycles
 across a tick boundary, so a flood on one meter still commits at least 14
 frames in 16 cycles. Every meter is zero after reset, so a filter must not
 enable a meter before it is written.
+
+A yellow frame that is queued is marked drop eligible (IEEE 802.1Q clause
+8.6.5.1.3) on every egress where it leaves tagged, and leaves with DEI 1 and
+a new FCS:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Received
+     - Egress tagged, yellow frame
+   * - Untagged
+     - Tag pushed, TCI = {PCP, 1, VID}
+   * - Priority-tagged
+     - VID replaced, PCP kept, DEI 1
+   * - VID-tagged
+     - DEI 1, PCP and VID kept
+
+Egress untagged copies carry no DEI and are sent as for a green frame.
+Green frames, frames of a filter without a meter and unfiltered frames keep
+the DEI they arrived with. A frame that arrived with DEI 1 and is yellow
+again still gets a new FCS, which equals the old one. Metered frames never
+cut through, so no cut-through frame is marked.
 
 Table commands and timing
 ~~~~~~~~~~~~~~~~~~~~~~~~~
