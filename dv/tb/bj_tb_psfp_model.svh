@@ -161,8 +161,9 @@ function bj_drop_e psfp_commit(int flt, bj_frame f, inout int qclass);
   g = int'(fe[19:14]);
   len = f.data.size();
 
-  // Size, then gate and closures
-  if (fe[13:0] != 0 && len > int'(fe[13:0])) begin
+  // Size, where an oversize frame blocks a filter with BLOCK_OVERSIZE, then gate and closures
+  if (fe[30] || fe[13:0] != 0 && len > int'(fe[13:0])) begin
+    if (fe[29]) filter_tbl[flt][30] = 1'b1;
     psfp_report(flt, PSFP_DROP_SDU);
     return DROP_MAX_SDU;
   end

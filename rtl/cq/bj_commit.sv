@@ -51,6 +51,7 @@ module bj_commit
     input  logic                                                pol_hold_i,
     input  logic                                                pol_valid_i,
     input  bj_drop_e                                            pol_drop_i,
+    input  logic                                                pol_yellow_i,
     // One outcome per cycle at most
     output bj_commit_stat_t                                     stat_o,
     // Source learning of enqueued frames
@@ -178,6 +179,7 @@ module bj_commit
   bj_end_t police_end;
   bj_drop_e police_drop;
   logic [$bits(bj_drop_e)-1:0] police_drop_bits;
+  logic police_yellow;
 
   assign admit = grant_valid && police_in_ready && !pol_hold_i;
 
@@ -216,7 +218,7 @@ module bj_commit
   );
 
   bj_fifo #(
-      .WIDTH($bits(bj_drop_e)),
+      .WIDTH($bits(bj_drop_e) + 1),
       .DEPTH(PoliceDepth)
   ) u_verdict_fifo (
       .clk_i      (clk_i),
@@ -224,10 +226,10 @@ module bj_commit
       .clear_i    (1'b0),
       .in_valid_i (pol_valid_i),
       .in_ready_o (verdict_in_ready),
-      .in_data_i  (pol_drop_i),
+      .in_data_i  ({pol_yellow_i, pol_drop_i}),
       .out_valid_o(verdict_valid),
       .out_ready_i(police_pop),
-      .out_data_o (police_drop_bits),
+      .out_data_o ({police_yellow, police_drop_bits}),
       .count_o    (verdict_count)
   );
 
@@ -238,6 +240,7 @@ module bj_commit
   bj_fwd_res_t frame_res_q;
   bj_end_t frame_end_q;
   bj_drop_e frame_police_q;
+  logic frame_yellow_q;
   bj_drop_e frame_cause;
   bj_disc_req_t frame_disc;
   logic frame_leave;
@@ -264,6 +267,7 @@ module bj_commit
       frame_res_q <= police_res;
       frame_end_q <= police_end;
       frame_police_q <= police_drop;
+      frame_yellow_q <= police_yellow;
     end
   end
 
@@ -311,6 +315,7 @@ module bj_commit
     normal_req.desc.cut    = frame_res_q.cut;
     normal_req.desc.ts_req = frame_res_q.ts_req;
     normal_req.desc.ts_tag = frame_res_q.ts_tag;
+    normal_req.desc.yellow = frame_yellow_q;
     normal_req.dest        = frame_res_q.dest;
     normal_req.edit        = frame_res_q.edit;
   end

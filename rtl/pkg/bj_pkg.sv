@@ -380,6 +380,8 @@ package bj_pkg;
     logic                     cut;
     logic                     ts_req;
     logic [TAG_W-1:0]         ts_tag;
+    // Metered yellow, so DEI 1 where the frame leaves tagged
+    logic                     yellow;
   } bj_desc_t;
 
   // Enqueue request from commit; desc.edit and desc.fanout are set per copy

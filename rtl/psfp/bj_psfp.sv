@@ -27,6 +27,7 @@ module bj_psfp
     input  logic                            stat_gap_i,
     output logic                            pol_valid_o,
     output bj_drop_e                        pol_drop_o,
+    output logic                            pol_yellow_o,
     output bj_psfp_stat_t                   stat_o,
     // Filters and gates whose frames must not cut through
     output logic           [NUM_FILTERS-1:0] ct_filter_hold_o,
@@ -42,7 +43,8 @@ module bj_psfp
     output bj_reg_rsp_t                     reg_rsp_o
 );
 
-  localparam int DeiDelay = 5;
+  localparam int TupleDelay = 5;
+  localparam int WildcardLead = 3;
 
   // Initialization
   logic [METER_W-1:0] init_addr_q;
@@ -115,11 +117,51 @@ module bj_psfp
       .rdata_o     (sid_rdata)
   );
 
+  // Wildcard filters, for headers that no identification entry takes. A
+  // header compares the wildcard flags three cycles before it reads the
+  // filter table, so a filter write loads the flags first and the table
+  // WildcardLead cycles later. A header then sees the old filter or the new
+  // one in both places.
+  logic filter_flags_write;
+  logic [WildcardLead-1:0] filter_lead_q;
+  logic filter_write;
+  logic wild_hit;
+  logic [FILTER_W-1:0] wild_filter;
+  bj_filter_entry_t filter_wdata;
+
+  assign filter_flags_write = filter_cmd && cmd_write && !started_q;
+  assign filter_write = filter_cmd && cmd_write && filter_lead_q[WildcardLead-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) filter_lead_q <= '0;
+    else filter_lead_q <= {filter_lead_q[WildcardLead-2:0], filter_flags_write};
+  end
+
+  bj_psfp_wildcard u_wildcard (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .look_valid_i(look_valid_i),
+      .look_pcp_i  (look_key_i.pcp),
+      .hit_o       (wild_hit),
+      .filter_o    (wild_filter),
+      .write_i     (filter_flags_write),
+      .index_i     (cmd_q.index[FILTER_W-1:0]),
+      .enable_i    (filter_wdata.enable),
+      .wildcard_i  (filter_wdata.wildcard_en),
+      .pcp_i       (filter_wdata.pcp)
+  );
+
   // Stream filters
   bj_filter_entry_t filter_entry;
-  bj_filter_entry_t filter_wdata;
+  logic filter_lookup;
+  logic [FILTER_W-1:0] filter_index;
+  logic filter_table_cmd;
   logic filter_done;
   logic [FILTER_ENTRY_W-1:0] filter_rdata;
+
+  assign filter_lookup = sid_hit || wild_hit;
+  assign filter_index  = sid_hit ? sid_handle : wild_filter;
+  assign filter_table_cmd = filter_cmd && (!cmd_write || filter_lead_q[WildcardLead-1]);
 
   // BLOCKED lives in flops, so the table keeps it zero
   always_comb begin
@@ -135,10 +177,10 @@ module bj_psfp
       .rst_ni       (rst_ni),
       .init_i       (!init_done_q),
       .init_addr_i  (init_addr_q),
-      .lookup_i     (sid_hit),
-      .lookup_addr_i(sid_handle),
+      .lookup_i     (filter_lookup),
+      .lookup_addr_i(filter_index),
       .lookup_data_o(filter_entry),
-      .cmd_valid_i  (filter_cmd),
+      .cmd_valid_i  (filter_table_cmd),
       .cmd_write_i  (cmd_write),
       .cmd_addr_i   (cmd_q.index[FILTER_W-1:0]),
       .cmd_wdata_i  (filter_wdata),
@@ -147,21 +189,30 @@ module bj_psfp
   );
 
   // Filter and gate of the header
-  logic [DeiDelay-1:0] dei_q;
+  logic [TupleDelay-1:0] dei_q;
+  logic [TupleDelay-1:0][PCP_W-1:0] pcp_q;
   logic filter_hit_q;
+  logic filter_wild_q;
   logic [SID_HANDLE_W-1:0] filter_handle_q;
+  logic filter_use;
   bj_sgate_t gate_now;
   bj_psfp_look_t look_q;
 
   always_ff @(posedge clk_i) begin
-    dei_q <= {dei_q[DeiDelay-2:0], look_dei_i};
-    filter_handle_q <= sid_handle;
+    dei_q <= {dei_q[TupleDelay-2:0], look_dei_i};
+    pcp_q <= {pcp_q[TupleDelay-2:0], look_key_i.pcp};
+    filter_handle_q <= filter_index;
+    filter_wild_q <= !sid_hit;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) filter_hit_q <= 1'b0;
-    else filter_hit_q <= sid_hit;
+    else filter_hit_q <= filter_lookup;
   end
+
+  // An identified header whose own filter is a wildcard one is not filtered
+  assign filter_use = filter_hit_q && filter_entry.enable &&
+      (filter_wild_q || !filter_entry.wildcard_en);
 
   assign gate_now = sgate_i[filter_entry.sgate];
 
@@ -169,13 +220,13 @@ module bj_psfp
     if (!rst_ni) begin
       look_q <= '0;
     end else begin
-      look_q.psfp        <= filter_hit_q && filter_entry.enable;
+      look_q.psfp        <= filter_use;
       look_q.filter      <= filter_handle_q;
       look_q.sgate       <= filter_entry.sgate;
       look_q.meter_en    <= filter_entry.meter_en;
       look_q.meter       <= filter_entry.meter;
       look_q.max_sdu     <= filter_entry.max_sdu;
-      look_q.dei         <= dei_q[DeiDelay-1];
+      look_q.dei         <= dei_q[TupleDelay-1];
       look_q.gate_closed <= !gate_now.open;
       look_q.ipv_valid   <= gate_now.ipv_valid;
       look_q.ipv         <= gate_now.ipv;
@@ -196,11 +247,8 @@ module bj_psfp
   // that write stays set.
   logic [NUM_FILTERS-1:0] block_enable_q;
   logic [NUM_FILTERS-1:0] blocked_q;
-  logic filter_write;
   logic block_set;
   logic [FILTER_W-1:0] block_filter;
-
-  assign filter_write = filter_cmd && cmd_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -343,6 +391,7 @@ module bj_psfp
   logic meter_busy;
   logic meter_valid;
   logic meter_drop;
+  logic meter_yellow;
   logic [METER_CFG_W:0] meter_rdata;
   logic meter_stall;
 
@@ -364,6 +413,7 @@ module bj_psfp
       .charge_i   (q2_charge),
       .res_valid_o(meter_valid),
       .res_drop_o (meter_drop),
+      .res_yellow_o(meter_yellow),
       .cmd_write_i(meter_write),
       .cmd_read_i (meter_read),
       .cmd_index_i(cmd_q.index[METER_W-1:0]),
@@ -394,6 +444,10 @@ module bj_psfp
       endcase
     end
   end
+
+  // A yellow frame that is not discarded leaves drop eligible
+  assign pol_yellow_o = pol_valid_o && last.psfp && last.result == PSFP_PASS && last.charge &&
+      meter_yellow && !meter_drop;
 
   always_comb begin
     stat_o.valid  = pol_valid_o && last.psfp;
@@ -437,7 +491,8 @@ module bj_psfp
     end else begin
       if (accept) busy_q <= 1'b1;
       else if (done) busy_q <= 1'b0;
-      started_q <= busy_q && !done && (sid_read || meter_read || started_q);
+      started_q <= busy_q && !done && (sid_read || meter_read || filter_flags_write ||
+                                        started_q);
       rsp_valid_q <= done;
       rsp_q <= '0;
       if (done) begin
@@ -468,6 +523,11 @@ module bj_psfp
   `BJ_ASSERT(PsfpMeterResultAligned, meter_valid == (pol_valid_o && last.touch))
   `BJ_ASSERT_KNOWN(PsfpPolValidKnown, pol_valid_o)
   `BJ_ASSERT(PsfpDropKnown, pol_valid_o |-> !$isunknown(pol_drop_o))
+  `BJ_ASSERT(PsfpYellowPasses, pol_yellow_o |-> pol_drop_o == DROP_NONE)
+  `BJ_ASSERT(PsfpWildcardEntryFits, filter_hit_q && filter_wild_q |->
+             filter_entry.enable && filter_entry.wildcard_en &&
+             filter_entry.pcp == pcp_q[TupleDelay-1])
+  `BJ_ASSERT(PsfpFilterWriteOnce, filter_write |=> !filter_write)
   `BJ_ASSERT(PsfpLookKnown, look_o.psfp |-> !$isunknown(look_o))
 
 endmodule

@@ -31,6 +31,7 @@ module bj_psfp_meter
     // Result, seven cycles after valid_i
     output logic                          res_valid_o,
     output logic                          res_drop_o,
+    output logic                          res_yellow_o,
     // Table access, only while no frame is in flight
     input  logic                          cmd_write_i,
     input  logic                          cmd_read_i,
@@ -80,6 +81,7 @@ module bj_psfp_meter
   typedef struct packed {
     logic [METER_W-1:0] meter;
     logic               drop;
+    logic               yellow;
     bj_meter_state_t    state;
   } bj_meter_hist_t;
 
@@ -343,6 +345,7 @@ module bj_psfp_meter
   always_comb begin
     m6_out.meter = m6_q.meter;
     m6_out.drop  = m6_red || (m6_yellow && m6_q.cfg.drop_yellow);
+    m6_out.yellow = m6_yellow;
     m6_out.state = m6_in;
     if (m6_green) m6_out.state.tc = m6_tc_left[TOKEN_W-1:0];
     if (m6_yellow) m6_out.state.te = m6_te_left[TOKEN_W-1:0];
@@ -380,6 +383,7 @@ module bj_psfp_meter
 
   assign res_valid_o = hist_valid_q[0];
   assign res_drop_o = hist_q[0].drop;
+  assign res_yellow_o = hist_q[0].yellow;
   assign busy_o = valid_i || m1_valid_q || m2_valid_q || m3_valid_q || m4_valid_q ||
       m5_valid_q || m6_valid_q || hist_valid_q[0];
 

@@ -54,8 +54,10 @@ package bj_psfp_pkg;
     bj_sid_key_t      key;
   } bj_sid_match_t;
 
-  // Stream filter entry, bits [31:0] of the table data
+  // Stream filter entry, bits [35:0] of the table data
   typedef struct packed {
+    logic [PCP_W-1:0]   pcp;
+    logic               wildcard_en;
     logic               enable;
     logic               blocked;
     logic               block_oversize;

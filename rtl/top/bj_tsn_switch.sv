@@ -184,6 +184,7 @@ module bj_tsn_switch
   logic pol_hold;
   logic pol_rsp_valid;
   bj_drop_e pol_drop;
+  logic pol_yellow;
   bj_psfp_stat_t psfp_stat;
   logic psfp_gap;
   bj_sgate_t [NUM_SGATES-1:0] sgate;
@@ -430,6 +431,7 @@ module bj_tsn_switch
       .stat_gap_i     (psfp_gap),
       .pol_valid_o    (pol_rsp_valid),
       .pol_drop_o     (pol_drop),
+      .pol_yellow_o   (pol_yellow),
       .stat_o         (psfp_stat),
       .ct_filter_hold_o(ct_filter_hold),
       .ct_gate_hold_o (ct_gate_hold),
@@ -475,6 +477,7 @@ module bj_tsn_switch
       .pol_hold_i      (pol_hold),
       .pol_valid_i     (pol_rsp_valid),
       .pol_drop_i      (pol_drop),
+      .pol_yellow_i    (pol_yellow),
       .stat_o          (commit_stat),
       .learn_valid_o   (learn_valid),
       .learn_o         (learn_req)

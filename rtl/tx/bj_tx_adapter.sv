@@ -225,6 +225,7 @@ module bj_tx_adapter
         .start_len_i  (start_desc[s].len),
         .start_vid_i  (start_desc[s].vid),
         .start_pcp_i  (start_desc[s].pcp),
+        .start_yellow_i(start_desc[s].yellow),
         .start_ct_i   (cut_start[s]),
         .head_err_i   (ed_head_err[s]),
         .end_valid_i  (ed_end_valid[s]),

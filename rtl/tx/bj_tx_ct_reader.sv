@@ -556,7 +556,7 @@ module bj_tx_ct_reader
   assign unused_desc = ^{start_desc_i.second, start_desc_i.len, start_desc_i.cells,
                         start_desc_i.tag, start_desc_i.qclass, start_desc_i.edit, start_desc_i.vid,
                         start_desc_i.pcp, start_desc_i.reason, start_desc_i.cut,
-                        start_desc_i.ts_req, start_desc_i.ts_tag, row_in_ready,
+                        start_desc_i.ts_req, start_desc_i.ts_tag, start_desc_i.yellow, row_in_ready,
                         learn_count, fill_slot.addr};
 
   `BJ_ASSERT(CtClaimIdle, claim_i.valid |-> !track_q)

@@ -22,6 +22,7 @@ module bj_tx_editor
     input  logic     [LEN_W-1:0] start_len_i,
     input  logic     [VID_W-1:0] start_vid_i,
     input  logic     [PCP_W-1:0] start_pcp_i,
+    input  logic                 start_yellow_i,
     input  logic                 start_ct_i,
     input  logic                 head_err_i,
     // Length of a cut-through frame, with this raw beat or the next the last
@@ -62,6 +63,7 @@ module bj_tx_editor
   bj_edit_e edit_q;
   logic [VID_W-1:0] vid_q;
   logic [PCP_W-1:0] pcp_q;
+  logic yellow_q;
   logic [LEN_W-1:0] rem_q;
   logic [LEN_W-1:0] real_q;
   logic ct_q;
@@ -111,6 +113,7 @@ module bj_tx_editor
   logic [LEN_W-1:0] rem_next;
   logic [LEN_W-1:0] real_next;
   logic [15:0] tci;
+  logic c_tagged;
   logic len_fix;
   logic [LEN_W-1:0] rem_fix;
   logic [LEN_W-1:0] real_fix;
@@ -139,9 +142,10 @@ module bj_tx_editor
   bj_beat_t fcs_spill;
   logic fcs_spills;
 
-  assign edited = edit_q != EDIT_KEEP || ct_q;
+  assign edited = edit_q != EDIT_KEEP || ct_q || yellow_q;
   assign start_length = start_ct_i ? LenUnknown : start_len_i;
-  assign tci = {pcp_q, 1'b0, vid_q};
+  assign tci = {pcp_q, yellow_q, vid_q};
+  assign c_tagged = beat_i.data[111:96] == 16'h0081;
   assign s1_free = !s1_valid_q || c_load;
   assign beat_ready_o = s1_free;
   assign raw_fire = beat_valid_i && beat_ready_o;
@@ -172,12 +176,16 @@ module bj_tx_editor
       end
       EDIT_REWRITE: begin
         if (beat_first_i) begin
-          shaped[119:112] = {beat_i.data[119:116], vid_q[11:8]};
+          shaped[119:112] = {beat_i.data[119:117], beat_i.data[116] || yellow_q, vid_q[11:8]};
           shaped[127:120] = vid_q[7:0];
         end
         emit = raw_fire && rem_cur != '0;
       end
-      default: ;
+      // A kept frame leaves tagged only when it arrived with a C-tag
+      default: begin
+        if (beat_first_i && yellow_q && c_tagged) shaped[116] = 1'b1;
+        if (yellow_q) emit = raw_fire && rem_cur != '0;
+      end
     endcase
     if (ct_q) emit = raw_fire && rem_cur != '0;
   end
@@ -205,6 +213,7 @@ module bj_tx_editor
       edit_q          <= EDIT_KEEP;
       vid_q           <= '0;
       pcp_q           <= '0;
+      yellow_q        <= 1'b0;
       rem_q           <= '0;
       real_q          <= '0;
       ct_q            <= 1'b0;
@@ -218,6 +227,7 @@ module bj_tx_editor
       edit_q          <= start_edit_i;
       vid_q           <= start_vid_i;
       pcp_q           <= start_pcp_i;
+      yellow_q        <= start_yellow_i && !start_ct_i;
       first_pending_q <= 1'b1;
       ct_q            <= start_ct_i;
       len_known_q     <= 1'b0;

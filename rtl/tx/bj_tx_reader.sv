@@ -209,7 +209,7 @@ module bj_tx_reader
   assign unused_desc = ^{start_desc_i.head, start_desc_i.second, start_desc_i.len, start_desc_i.tag,
                         start_desc_i.qclass, start_desc_i.edit, start_desc_i.vid, start_desc_i.pcp,
                         start_desc_i.reason, start_desc_i.cut, start_desc_i.ts_req,
-                        start_desc_i.ts_tag};
+                        start_desc_i.ts_tag, start_desc_i.yellow};
 
   assign rd_valid_o = slot_valid_q;
   assign rd_req_o = slot_req_q;

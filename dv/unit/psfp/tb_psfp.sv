@@ -32,6 +32,7 @@ module tb_psfp;
   int gap_holds = 0;
   logic pol_rsp_valid;
   bj_drop_e pol_drop;
+  logic pol_yellow;
   bj_psfp_stat_t stat;
   logic tbl_valid;
   logic tbl_ready;
@@ -56,6 +57,7 @@ module tb_psfp;
       .stat_gap_i     (stat_gap),
       .pol_valid_o    (pol_rsp_valid),
       .pol_drop_o     (pol_drop),
+      .pol_yellow_o   (pol_yellow),
       .stat_o         (stat),
       .ct_filter_hold_o(ct_filter_hold),
       .ct_gate_hold_o (ct_gate_hold),
@@ -100,6 +102,17 @@ module tb_psfp;
   int sid_write_index;
   bj_sid_entry_t sid_write_old;
 
+  // Last filter write, likewise
+  int filter_write_cycle = -1000;
+  int filter_write_index;
+  bj_filter_entry_t filter_write_old;
+  bj_filter_entry_t filter_write_new;
+
+  // Lookups by the kind of filter they found
+  int ident_hits = 0;
+  int wild_hits = 0;
+  int wild_refused = 0;
+
   // Meter state
   longint tc_m[NUM_METERS];
   longint te_m[NUM_METERS];
@@ -124,6 +137,7 @@ module tb_psfp;
   int pass_frames;
   int red_frames;
   int yellow_frames;
+  int yellow_marked;
 
   // Identification model
   function automatic bit sid_match(input bj_sid_entry_t e, input bj_sid_key_t k);
@@ -153,16 +167,40 @@ module tb_psfp;
     return -1;
   endfunction
 
-  // Expected lookup result for a handle, or none
-  function automatic bit look_ok(input int handle, input int c, input logic dei,
-                                 input bj_psfp_look_t got);
+  // A filter as the table holds it now (0), before (1) or after (2) the
+  // last filter write
+  function automatic bj_filter_entry_t filter_at(input int i, input int which);
+    if (i != filter_write_index || which == 0) return filter_m[i];
+    return which == 1 ? filter_write_old : filter_write_new;
+  endfunction
+
+  // Filter of a header: its stream's own filter when identified, else the
+  // first wildcard filter of its priority; -1 when not filtered
+  function automatic int filter_lookup(input bj_sid_key_t k, input bit old_sid, input int which,
+                                       output bit wild);
+    int h;
     bj_filter_entry_t f;
+    wild = 0;
+    h = sid_lookup(k, old_sid);
+    if (h >= 0) begin
+      f = filter_at(h, which);
+      return f.enable && !f.wildcard_en ? h : -1;
+    end
+    wild = 1;
+    for (int i = 0; i < NUM_FILTERS; i++) begin
+      f = filter_at(i, which);
+      if (f.enable && f.wildcard_en && f.pcp == k.pcp) return i;
+    end
+    return -1;
+  endfunction
+
+  // Expected lookup result for a filter, or none
+  function automatic bit look_ok(input int flt, input bj_filter_entry_t f, input int c,
+                                 input logic dei, input bj_psfp_look_t got);
     bj_sgate_t g;
-    if (handle < 0) return !got.psfp;
-    f = filter_m[handle];
-    if (!f.enable) return !got.psfp;
+    if (flt < 0) return !got.psfp;
     g = sgate_at[c+GateSample][f.sgate];
-    return got.psfp && got.filter == FILTER_W'(handle) && got.sgate == f.sgate &&
+    return got.psfp && got.filter == FILTER_W'(flt) && got.sgate == f.sgate &&
         got.meter_en == f.meter_en && got.meter == f.meter && got.max_sdu == f.max_sdu &&
         got.dei == dei && got.gate_closed == !g.open && got.ipv_valid == g.ipv_valid &&
         (!g.ipv_valid || got.ipv == g.ipv);
@@ -184,20 +222,32 @@ module tb_psfp;
       if (look_valid) look_q.push_back('{c: cycle, key: look_key, dei: look_dei});
       if (look_q.size() > 0 && look_q[0].c + LookLat == cycle) begin
         look_rec_t r;
-        int now_handle;
-        int old_handle;
+        int now_filter;
+        int flt;
+        bit wild;
+        bit sid_near;
+        bit filter_near;
         bit ok;
         r = look_q.pop_front();
-        now_handle = sid_lookup(r.key, 0);
-        ok = look_ok(now_handle, r.c, r.dei, look);
-        if (!ok && r.c - sid_write_cycle <= WriteWindow && r.c - sid_write_cycle >= -WriteWindow) begin
-          old_handle = sid_lookup(r.key, 1);
-          ok = look_ok(old_handle, r.c, r.dei, look);
+        sid_near = r.c - sid_write_cycle <= WriteWindow && r.c - sid_write_cycle >= -WriteWindow;
+        filter_near = r.c - filter_write_cycle <= WriteWindow &&
+            r.c - filter_write_cycle >= -WriteWindow;
+        now_filter = filter_lookup(r.key, 0, 0, wild);
+        ok = 0;
+        for (int v = 0; v < 6 && !ok; v++) begin
+          if (v % 2 == 1 && !sid_near) continue;
+          if (v / 2 != 0 && !filter_near) continue;
+          flt = filter_lookup(r.key, v % 2 == 1, v / 2, wild);
+          ok = look_ok(flt, flt >= 0 ? filter_at(flt, v / 2) : '0, r.c, r.dei, look);
+          if (ok && flt >= 0 && wild) wild_hits++;
+          if (ok && flt >= 0 && !wild) ident_hits++;
+          if (ok && flt < 0 && !wild && filter_at(sid_lookup(r.key, v % 2 == 1), v / 2).wildcard_en)
+            wild_refused++;
         end
         check(ok, $sformatf(
-              "lookup of cycle %0d: handle %0d, got psfp %0b filter %0d closed %0b",
+              "lookup of cycle %0d: filter %0d, got psfp %0b filter %0d closed %0b",
               r.c,
-              now_handle,
+              now_filter,
               look.psfp,
               look.filter,
               look.gate_closed
@@ -311,6 +361,10 @@ module tb_psfp;
         bit yellow;
         r = pol_q.pop_front();
         police_model(r.req, r.c, drop, stat_valid, result, yellow);
+        check(pol_yellow == (yellow && drop == DROP_NONE), $sformatf(
+              "policing of cycle %0d: drop eligible %0b, want %0b", r.c, pol_yellow,
+              yellow && drop == DROP_NONE));
+        if (pol_yellow) yellow_marked++;
         check(
             pol_rsp_valid && pol_drop == drop && stat.valid == stat_valid &&
               (!stat_valid || stat.result == result && stat.filter == r.req.filter &&
@@ -334,7 +388,7 @@ module tb_psfp;
           red_frames++;
         end
       end else begin
-        check(!pol_rsp_valid && !stat.valid, "policing answer with no request");
+        check(!pol_rsp_valid && !stat.valid && !pol_yellow, "policing answer with no request");
       end
     end
   end
@@ -388,8 +442,13 @@ module tb_psfp;
   task automatic filter_write(input int index, input bj_filter_entry_t f);
     logic err;
     logic [TBL_DATA_W-1:0] rdata;
-    tbl_op(TBL_FILTER, TBL_OP_WRITE, index, {224'($urandom), f}, err, rdata);
     f.blocked = 1'b0;
+    filter_write_index = index;
+    filter_write_old = filter_m[index];
+    filter_write_new = f;
+    filter_write_cycle = cycle;
+    tbl_op(TBL_FILTER, TBL_OP_WRITE, index, {220'($urandom), f}, err, rdata);
+    filter_write_cycle = cycle;
     filter_m[index] = f;
     blocked_m[index] = 0;
     check(!err && rdata == '0, "filter write");
@@ -444,6 +503,30 @@ module tb_psfp;
     close_octets_m[g] = octets;
     octet_max_m[g] = max;
   endtask
+
+  // Every table and register is zero after reset
+  function automatic void reset_models();
+    for (int i = 0; i < NUM_STREAM_IDS; i++) sid_m[i] = '0;
+    for (int i = 0; i < NUM_FILTERS; i++) begin
+      filter_m[i]  = '0;
+      blocked_m[i] = 0;
+    end
+    for (int i = 0; i < NUM_METERS; i++) begin
+      meter_m[i] = '0;
+      tc_m[i] = 0;
+      te_m[i] = 0;
+      last_m[i] = 0;
+      red_m[i] = 0;
+    end
+    for (int g = 0; g < NUM_SGATES; g++) begin
+      close_invalid_m[g] = 0;
+      close_octets_m[g] = 0;
+      octet_max_m[g] = 0;
+      closed_invalid_m[g] = 0;
+      closed_octets_m[g] = 0;
+      octets_m[g] = 0;
+    end
+  endfunction
 
   task automatic idle(input int n);
     repeat (n) @(negedge clk);
@@ -600,7 +683,7 @@ module tb_psfp;
       tbl_op(TBL_STREAM_ID, TBL_OP_READ, i * 37 % NUM_STREAM_IDS, '0, err, rdata);
       e.reserved = '0;
       check(!err && rdata == TBL_DATA_W'(e), "stream identification read back");
-      f = bj_filter_entry_t'($urandom);
+      f = bj_filter_entry_t'({$urandom, $urandom});
       filter_write(i * 31, f);
       tbl_op(TBL_FILTER, TBL_OP_READ, i * 31, '0, err, rdata);
       f.blocked = 1'b0;
@@ -715,6 +798,7 @@ module tb_psfp;
     pass_frames = 0;
     red_frames = 0;
     yellow_frames = 0;
+    yellow_marked = 0;
     q = '0;
     q.psfp = 1'b1;
     q.meter_en = 1'b1;
@@ -766,6 +850,7 @@ module tb_psfp;
     meter_window(cfg, 0, cycles, 500);
     check_window("excess rate", rate_octets(cfg.eir, cycles) + 5000.0, 500);
     check(yellow_frames == pass_frames, "excess only passes yellow");
+    check(yellow_marked == pass_frames && pass_frames > 0, "passed yellow frames marked");
 
     // Both rates, then with yellow dropped
     cfg.cir = 24'd2048000;
@@ -775,7 +860,7 @@ module tb_psfp;
     cfg.drop_yellow = 1'b1;
     meter_window(cfg, 0, cycles, 700);
     check_window("yellow dropped", rate_octets(cfg.cir, cycles) + 2000.0, 700);
-    check(yellow_frames > 0, "yellow frames seen");
+    check(yellow_frames > 0 && yellow_marked == 0, "dropped yellow frames not marked");
 
     // Coupling: yellow frames leave the committed bucket full, so its
     // overflow goes to the excess bucket only with CF
@@ -864,6 +949,158 @@ module tb_psfp;
     q.len = LEN_W'(300);
     send_frame(q);
     idle(12);
+  endtask
+
+  // Wildcard filters by priority for headers that match no identification
+  // entry, with filters and entries rewritten under the lookups
+  function automatic bj_filter_entry_t random_filter(input int wild_percent);
+    bj_filter_entry_t f;
+    f = bj_filter_entry_t'({$urandom, $urandom});
+    f.enable = $urandom_range(4) != 0;
+    f.wildcard_en = $urandom_range(99) < wild_percent;
+    f.block_oversize = 1'b0;
+    f.blocked = 1'b0;
+    return f;
+  endfunction
+
+  function automatic bj_sid_entry_t sparse_entry();
+    bj_sid_entry_t e;
+    e = random_entry(12);
+    e.valid = $urandom_range(3) == 0;
+    e.mode = 1'b1;
+    e.tagged_care = 1'b0;
+    return e;
+  endfunction
+
+  task automatic wildcards();
+    bj_filter_entry_t f;
+    bj_sid_entry_t e;
+    int ident_before;
+    int wild_before;
+    int refused_before;
+
+    // Three wildcards of priority 3 and one disabled of priority 0; the
+    // lowest enabled index must win
+    for (int h = 0; h < NUM_FILTERS; h++) filter_write(h, '0);
+    for (int i = 0; i < NUM_STREAM_IDS; i++) sid_write(i, '0);
+    f = '0;
+    f.enable = 1'b1;
+    f.wildcard_en = 1'b1;
+    f.pcp = 3'd3;
+    f.sgate = 6'd33;
+    filter_write(40, f);
+    filter_write(10, f);
+    f.enable = 1'b0;
+    filter_write(7, f);
+    f.enable = 1'b1;
+    f.pcp = 3'd0;
+    f.sgate = 6'd34;
+    filter_write(90, f);
+
+    // Filter 5 is a stream's own, filter 10 is a wildcard reached by handle
+    f = '0;
+    f.enable = 1'b1;
+    f.sgate = 6'd35;
+    filter_write(5, f);
+    e = '0;
+    e.valid = 1'b1;
+    e.mode = 1'b1;
+    e.key.da = pick_mac(1);
+    e.key.vid = 12'd1;
+    e.handle = 8'd5;
+    sid_write(0, e);
+    e.key.da = pick_mac(2);
+    e.handle = 8'd10;
+    sid_write(1, e);
+    ident_before = ident_hits;
+    wild_before = wild_hits;
+    refused_before = wild_refused;
+    for (int i = 0; i < 512; i++) begin
+      @(negedge clk);
+      look_valid = 1'b1;
+      look_key = random_key(4);
+      look_key.vid = 12'd1;
+      look_key.pcp = PCP_W'(i % 8);
+      look_dei = 1'($urandom);
+    end
+    @(negedge clk);
+    look_valid = 1'b0;
+    idle(20);
+    check(ident_hits - ident_before >= 80 && wild_hits - wild_before >= 40 &&
+              wild_refused - refused_before >= 80,
+          $sformatf("wildcard lookups: %0d identified, %0d wildcard, %0d refused",
+                    ident_hits - ident_before, wild_hits - wild_before,
+                    wild_refused - refused_before));
+
+    // Random filters and sparse entries, rewritten under lookups
+    for (int h = 0; h < NUM_FILTERS; h++) filter_write(h, random_filter(10));
+    for (int i = 0; i < NUM_STREAM_IDS; i++) sid_write(i, sparse_entry());
+    drive_lookups(3000, 12, 90);
+    fork
+      drive_lookups(20000, 12, 95);
+      begin
+        for (int i = 0; i < 800; i++) begin
+          if (i % 2 == 0) filter_write($urandom_range(NUM_FILTERS - 1), random_filter(20));
+          else sid_write($urandom_range(NUM_STREAM_IDS - 1), sparse_entry());
+          idle($urandom_range(12, 0));
+        end
+      end
+    join
+    idle(20);
+    check(wild_hits - wild_before > 2000, $sformatf("only %0d wildcard lookups",
+                                                    wild_hits - wild_before));
+    for (int h = 0; h < NUM_FILTERS; h++) filter_write(h, '0);
+  endtask
+
+  // Reset in the middle of work. The read data of the filter table and the
+  // gate check registers are not reset, so they still hold the last lookup
+  // and the frame offered during reset; the first cycles after reset must
+  // show neither.
+  task automatic reset_in_traffic();
+    bj_filter_entry_t f;
+    bj_sid_entry_t e;
+    bj_police_req_t q;
+    logic [31:0] rdata;
+    logic err;
+    int ident_before;
+
+    f = '0;
+    f.enable = 1'b1;
+    f.sgate = 6'd7;
+    filter_write(3, f);
+    e = '0;
+    e.valid = 1'b1;
+    e.handle = 8'd3;
+    sid_write(0, e);
+    ident_before = ident_hits;
+    @(negedge clk);
+    look_valid = 1'b1;
+    look_key = random_key(4);
+    @(negedge clk);
+    look_valid = 1'b0;
+    idle(20);
+    check(ident_hits == ident_before + 1, "lookup before reset");
+
+    // Frame offered through reset and the first cycles after it
+    q = '0;
+    q.psfp = 1'b1;
+    q.sgate = 6'd9;
+    q.len = LEN_W'(700);
+    pol_req = q;
+    rst_n = 1'b0;
+    idle(5);
+    rst_n = 1'b1;
+    reset_models();
+    idle(3);
+    pol_req = '0;
+
+    reg_access(0, gate_reg(9, 12), '0, rdata, err);
+    check(!err && rdata == '0, $sformatf("GATE_OCTETS %0d right after reset", rdata));
+    while (!init_done) @(negedge clk);
+    for (int g = 0; g < NUM_SGATES; g++) begin
+      reg_access(0, gate_reg(g, 12), '0, rdata, err);
+      check(!err && rdata == '0, $sformatf("gate %0d octets after reset", g));
+    end
   endtask
 
   // Compared once the frames sent before have been policed
@@ -998,26 +1235,7 @@ module tb_psfp;
     reg_req = '0;
     for (int g = 0; g < NUM_SGATES; g++)
     sgate[g] = '{open: 1'b1, ipv_valid: 1'b0, ipv: '0, tick: 1'b0};
-    for (int i = 0; i < NUM_STREAM_IDS; i++) sid_m[i] = '0;
-    for (int i = 0; i < NUM_FILTERS; i++) begin
-      filter_m[i]  = '0;
-      blocked_m[i] = 0;
-    end
-    for (int i = 0; i < NUM_METERS; i++) begin
-      meter_m[i] = '0;
-      tc_m[i] = 0;
-      te_m[i] = 0;
-      last_m[i] = 0;
-      red_m[i] = 0;
-    end
-    for (int g = 0; g < NUM_SGATES; g++) begin
-      close_invalid_m[g] = 0;
-      close_octets_m[g] = 0;
-      octet_max_m[g] = 0;
-      closed_invalid_m[g] = 0;
-      closed_octets_m[g] = 0;
-      octets_m[g] = 0;
-    end
+    reset_models();
     rst_n = 1'b0;
     idle(5);
     rst_n = 1'b1;
@@ -1036,6 +1254,10 @@ module tb_psfp;
     oversize_block();
     check_ct_holds("oversize block");
     check(ct_holds_seen > 0, "no filter or gate ever held cut-through back");
+    wildcards();
+    check_ct_holds("wildcards");
+    reset_in_traffic();
+    check_ct_holds("reset");
     idle(20);
 
     if (errors == 0) $display("PASS tb_psfp: %0d checks", checks);

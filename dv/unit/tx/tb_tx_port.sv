@@ -108,6 +108,8 @@ module tb_tx_port
   bit one_tx_check = 1'b0;
   int ts_req_pct = 0;
   int bcast_pct = 10;
+  int yellow_pct = 0;
+  int yellow_marked = 0;
 
   // Starts per class, for rates and gaps
   int class_start_cycle[NUM_CLASSES][$];
@@ -329,10 +331,13 @@ module tb_tx_port
     byte unsigned body[$];
     logic [15:0] tci;
     body = f.received[0:f.received.size()-5];
-    tci = {f.desc.pcp, 1'b0, f.desc.vid};
+    tci = {f.desc.pcp, f.desc.yellow, f.desc.vid};
     f.sent = {};
     case (f.desc.edit)
-      EDIT_KEEP: f.sent = f.received;
+      EDIT_KEEP: begin
+        f.sent = f.desc.yellow ? body : f.received;
+        if (f.desc.yellow && body[12] == 8'h81 && body[13] == 8'h00) f.sent[14][4] = 1'b1;
+      end
       EDIT_PUSH: begin
         f.sent = body[0:11];
         f.sent.push_back(8'h81);
@@ -348,11 +353,11 @@ module tb_tx_port
       end
       default: begin
         f.sent = body;
-        f.sent[14] = {f.sent[14][7:4], f.desc.vid[11:8]};
+        f.sent[14] = {f.sent[14][7:5], f.sent[14][4] | f.desc.yellow, f.desc.vid[11:8]};
         f.sent[15] = f.desc.vid[7:0];
       end
     endcase
-    if (f.desc.edit != EDIT_KEEP) append_fcs(f.sent);
+    if (f.desc.edit != EDIT_KEEP || f.desc.yellow) append_fcs(f.sent);
   endfunction
 
   function automatic bj_cell_t junk_cell();
@@ -430,6 +435,8 @@ module tb_tx_port
     f.desc.reason = bj_reason_e'($urandom_range(2, 0));
     f.desc.ts_req = $urandom_range(99, 0) < ts_req_pct;
     f.desc.ts_tag = TAG_W'($urandom);
+    // Drawn from the tag to leave the random sequence of the other fields alone
+    f.desc.yellow = int'(f.desc.tag) % 100 < yellow_pct;
     f.sb.ts = ts;
     f.sb.port = PORT_W'(f.desc.stream >> 1);
     f.sb.tclass = CLASS_W'(cls);
@@ -488,6 +495,8 @@ module tb_tx_port
   task automatic finish_frame(int s);
     frame_c f = frames[side_q[s][0]];
     edits_done[f.desc.edit]++;
+    if (f.desc.yellow && f.desc.edit != EDIT_POP && f.sent[12] == 8'h81 && f.sent[13] == 8'h00)
+      yellow_marked++;
     void'(side_q[s].pop_front());
     pos[s] = 0;
     started[s] = 1'b0;
@@ -1114,10 +1123,24 @@ module tb_tx_port
     gearbox_both();
     gearbox_both();
 
+    // Yellow frames of every kind and edit, one at a time, across beat ends
+    yellow_pct = 100;
+    for (int len = 64; len <= 100; len++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        enqueue($urandom_range(7, 0), kind, len, EDIT_KEEP);
+        wait_idle();
+        enqueue($urandom_range(7, 0), kind, len, kind == 2 ? EDIT_POP : kind == 1 ? EDIT_REWRITE
+                                                                            : EDIT_PUSH);
+        wait_idle();
+      end
+    end
+    yellow_pct = 0;
+
     if (gb_frames == 0 || frames.num() != 0 || gb_list[0].size() != 0 || gb_list[1].size() != 0)
       $fatal(1, "gearbox frames left unmatched");
     if (delays == 0) $fatal(1, "no express delay measured");
     foreach (edits_done[i]) if (edits_done[i] == 0) $fatal(1, "edit %0d never sent", i);
+    if (yellow_marked == 0) $fatal(1, "no yellow frame left tagged");
     $display("tb_tx_port: %0d frames (keep %0d, push %0d, pop %0d, rewrite %0d), %0d via gearbox",
              frames_done, edits_done[0], edits_done[1], edits_done[2], edits_done[3], gb_frames);
     if (rate_frames == 0) $fatal(1, "no frame long enough for the rate check");
