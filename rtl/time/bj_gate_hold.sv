@@ -16,50 +16,53 @@ module bj_gate_hold
     localparam int IdxW = $clog2(ENTRIES),
     localparam int LenW = IdxW + 1
 ) (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  bj_lin_t                             lin_i,
-    input  logic         [INC_W-1:0]            inc_i,
-    input  logic                                stop_i,
-    input  logic                                shift_i,
-    input  bj_lin_t                             shift_lin_i,
-    input  logic                                resched_i,
-    input  logic                                pend_i,
-    input  bj_lin_t                             cct_i,
-    input  logic                                pend_bank_i,
-    input  logic         [PORT_ROW_W-1:0]       swap_row_i,
-    input  logic                                swap_row_valid_i,
-    input  logic         [      1:0][ LenW-1:0] len_i,
-    input  logic         [      1:0][     31:0] cycle_i,
-    input  logic         [      1:0][     31:0] ext_i,
-    output logic                                rd_req_o,
-    output logic                                rd_bank_o,
-    output logic         [ IdxW-1:0]            rd_idx_o,
-    input  logic                                rd_gnt_i,
-    input  logic         [      1:0][PORT_ROW_W-1:0] rdata_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  bj_lin_t                                ahead_i,
+    input  logic                                   stop_i,
+    input  logic                                   resched_i,
+    input  logic                                   pend_i,
+    input  bj_lin_t                                cct_i,
+    input  logic                                   pend_bank_i,
+    input  bj_port_entry_t                         swap_row_i,
+    input  logic                                   swap_row_valid_i,
+    input  logic           [      1:0][  LenW-1:0] len_i,
+    input  logic           [      1:0][      31:0] cycle_i,
+    input  logic           [      1:0][      31:0] ext_i,
+    output logic                                   rd_req_o,
+    output logic                                   rd_bank_o,
+    output logic           [ IdxW-1:0]             rd_idx_o,
+    input  logic                                   rd_gnt_i,
+    input  bj_port_entry_t [      1:0]             rdata_i,
+    output logic                                   calc_req_o,
+    output bj_calc_job_t                           calc_job_o,
+    input  logic                                   calc_gnt_i,
+    input  logic                                   calc_rsp_valid_i,
+    input  bj_calc_rsp_t                           calc_rsp_i,
     // Main walker
-    input  logic                                main_fire_i,
-    input  logic                                main_swap_i,
-    input  logic                                main_skip_i,
-    input  logic                                main_bank_i,
-    input  logic                                main_load_bank_i,
-    input  bj_port_row_t                        main_load_row_i,
-    input  bj_port_row_t                        main_next_row_i,
-    output logic                                running_o,
-    output logic                                fire_swap_o,
-    output logic                                hold_o
+    input  logic                                   main_fire_i,
+    input  logic                                   main_swap_i,
+    input  logic                                   main_skip_i,
+    input  logic                                   main_bank_i,
+    input  logic                                   main_load_bank_i,
+    input  bj_port_entry_t                         main_load_row_i,
+    input  bj_port_entry_t                         main_next_row_i,
+    output logic                                   running_o,
+    output logic                                   fire_swap_o,
+    output logic                                   hold_o
 );
+
+  localparam int EntryW = $bits(bj_port_entry_t);
 
   logic advance_bank;
   logic [IdxW-1:0] advance_idx;
-  logic [PORT_ROW_W-1:0] advance_row;
   logic advance_fire;
-  logic [PORT_ROW_W-1:0] advance_load_row;
+  logic [EntryW-1:0] advance_load_row;
   logic advance_load_bank;
-  bj_lin_t advance_nxt_time;
-  logic [PORT_ROW_W-1:0] advance_nxt_row;
-  bj_port_row_t advance_next;
-  bj_port_row_t advance_ready;
+  logic [EntryW-1:0] advance_nxt_row;
+  logic [INTERVAL_W+1:0] advance_late;
+  bj_port_entry_t advance_next;
+  bj_port_entry_t advance_ready;
   logic [1:0][LenW:0] in_flight_q;
   logic [1:0][LenW:0] in_flight_d;
   logic advance_skip;
@@ -72,21 +75,17 @@ module bj_gate_hold
   logic advance_bank_d;
   logic main_bank_d;
 
-  assign advance_next = bj_port_row_t'(advance_load_row);
-  assign advance_ready = bj_port_row_t'(advance_nxt_row);
+  assign advance_next = bj_port_entry_t'(advance_load_row);
+  assign advance_ready = bj_port_entry_t'(advance_nxt_row);
 
   bj_gate_walker #(
       .ENTRIES(ENTRIES),
-      .WIDTH  (PORT_ROW_W),
-      .SETTLE (2)
+      .WIDTH  (EntryW)
   ) u_advance (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .lin_i           (lin_i),
-      .inc_i           (inc_i),
+      .ahead_i         (ahead_i),
       .stop_i          (stop_i),
-      .shift_i         (shift_i),
-      .shift_lin_i     (shift_lin_i),
       .resched_i       (resched_i),
       .pend_i          (pend_i),
       .cct_i           (cct_i),
@@ -101,16 +100,20 @@ module bj_gate_hold
       .rd_idx_o        (rd_idx_o),
       .rd_gnt_i        (rd_gnt_i),
       .rdata_i         (rdata_i),
+      .calc_req_o      (calc_req_o),
+      .calc_job_o      (calc_job_o),
+      .calc_gnt_i      (calc_gnt_i),
+      .calc_rsp_valid_i(calc_rsp_valid_i),
+      .calc_rsp_i      (calc_rsp_i),
       .running_o       (running_o),
       .bank_o          (advance_bank),
       .cur_idx_o       (advance_idx),
-      .cur_row_o       (advance_row),
       .fire_o          (advance_fire),
       .fire_swap_o     (fire_swap_o),
       .skip_next_o     (advance_skip),
       .load_row_o      (advance_load_row),
       .load_bank_o     (advance_load_bank),
-      .nxt_time_o      (advance_nxt_time),
+      .late_o          (advance_late),
       .nxt_row_o       (advance_nxt_row)
   );
 

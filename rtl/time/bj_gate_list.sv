@@ -16,6 +16,7 @@ module bj_gate_list
     parameter bit PORT = 1'b1,
     parameter int ENTRIES = PORT ? GCL_ENTRIES : SGCL_ENTRIES,
     parameter bit SHARED = !PORT,
+    localparam int Walkers = PORT ? 2 : 1,
     localparam int IdxW = $clog2(ENTRIES),
     localparam int LenW = IdxW + 1,
     localparam int RowW = PORT ? PORT_ROW_W : SGATE_ENTRY_W,
@@ -24,7 +25,7 @@ module bj_gate_list
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
-    input  bj_lin_t                                       lin_i,
+    input  bj_lin_t                                       ahead_i,
     input  logic             [      INC_W-1:0]            inc_i,
     input  logic             [           31:0]            lead_i,
     // Registers and table
@@ -43,9 +44,14 @@ module bj_gate_list
     input  logic                                          step_done_i,
     input  bj_math_rsp_t                                  math_rsp_i,
     output bj_list_sched_t                                sched_o,
+    // Next-change calculators, main walker first
+    output logic             [    Walkers-1:0]            calc_req_o,
+    output bj_calc_job_t     [    Walkers-1:0]            calc_job_o,
+    input  logic             [    Walkers-1:0]            calc_gnt_i,
+    input  logic             [    Walkers-1:0]            calc_rsp_valid_i,
+    input  bj_calc_rsp_t     [    Walkers-1:0]            calc_rsp_i,
     // Time step and set
     input  logic                                          shift_i,
-    input  bj_lin_t                                       shift_lin_i,
     input  logic                                          set_stop_i,
     // Gates
     output logic             [     StateW-1:0]            state_o,
@@ -73,8 +79,6 @@ module bj_gate_list
   localparam int RdMain = 1;
   localparam int RdAdvance = 2;
   localparam int RdPass = 3;
-
-  localparam logic [StateW-1:0] AdminStatesReset = PORT ? '1 : StateW'(1);
 
   typedef enum logic [2:0] {
     PhaseIdle,
@@ -136,13 +140,12 @@ module bj_gate_list
   logic main_running;
   logic main_bank;
   logic [IdxW-1:0] main_idx;
-  logic [RowW-1:0] main_row;
   logic main_fire;
   logic main_fire_swap;
   logic [RowW-1:0] main_load_row;
   logic main_load_bank;
   logic main_skip;
-  bj_lin_t main_nxt_time;
+  logic [INTERVAL_W+1:0] main_late;
   logic [RowW-1:0] main_nxt_row;
   logic swap_rd_q;
   logic swap_data_q;
@@ -267,9 +270,8 @@ module bj_gate_list
       change_done_q <= 1'b0;
       config_err_evt_q <= 1'b0;
       resched_q <= {resched_q[0], 1'b0};
-      cct_q <= cct_q + (shift_i ? shift_lin_i : '0);
-      cct_advance_q    <= cct_q - (self_pend_q ? bj_lin_t'(oper_q.advance) : bj_lin_t'(pend_q.advance)) +
-          (shift_i ? shift_lin_i : '0);
+      cct_advance_q <= cct_q -
+          (self_pend_q ? bj_lin_t'(oper_q.advance) : bj_lin_t'(pend_q.advance));
 
       if (err_clear) config_err_q <= 1'b0;
 
@@ -293,7 +295,7 @@ module bj_gate_list
         PhaseMathRun: begin
           if (math_done_i) begin
             phase_q         <= cancel_q ? PhaseIdle : PhasePend;
-            cct_q           <= math_rsp_i.start_lin;
+            cct_q           <= math_rsp_i.start_sched;
             change_ns_q     <= math_rsp_i.start_ns;
             change_sec_q    <= math_rsp_i.start_sec;
             pend_q.base_lin <= math_rsp_i.base_lin;
@@ -316,7 +318,7 @@ module bj_gate_list
       end
       if (shift_i && step_have_q) begin
         step_have_q  <= 1'b0;
-        cct_q        <= step_rsp_q.start_lin;
+        cct_q        <= step_rsp_q.start_sched;
         resched_q[0] <= 1'b1;
         if (phase_q == PhasePend) begin
           change_ns_q  <= step_rsp_q.start_ns;
@@ -455,16 +457,12 @@ module bj_gate_list
   // Main walker
   bj_gate_walker #(
       .ENTRIES(ENTRIES),
-      .WIDTH  (RowW),
-      .SETTLE (PORT ? 2 : 0)
+      .WIDTH  (RowW)
   ) u_main (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .lin_i           (lin_i),
-      .inc_i           (inc_i),
+      .ahead_i         (ahead_i),
       .stop_i          (walker_stop),
-      .shift_i         (shift_i),
-      .shift_lin_i     (shift_lin_i),
       .resched_i       (resched_q[1]),
       .pend_i          (pend_visible),
       .cct_i           (cct_q),
@@ -479,16 +477,20 @@ module bj_gate_list
       .rd_idx_o        (rd_idx[RdMain]),
       .rd_gnt_i        (rd_gnt[RdMain]),
       .rdata_i         (ram_rdata),
+      .calc_req_o      (calc_req_o[0]),
+      .calc_job_o      (calc_job_o[0]),
+      .calc_gnt_i      (calc_gnt_i[0]),
+      .calc_rsp_valid_i(calc_rsp_valid_i[0]),
+      .calc_rsp_i      (calc_rsp_i[0]),
       .running_o       (main_running),
       .bank_o          (main_bank),
       .cur_idx_o       (main_idx),
-      .cur_row_o       (main_row),
       .fire_o          (main_fire),
       .fire_swap_o     (main_fire_swap),
       .skip_next_o     (main_skip),
       .load_row_o      (main_load_row),
       .load_bank_o     (main_load_bank),
-      .nxt_time_o      (main_nxt_time),
+      .late_o          (main_late),
       .nxt_row_o       (main_nxt_row)
   );
 
@@ -506,7 +508,7 @@ module bj_gate_list
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= AdminStatesReset;
+      state_q <= StateW'(admin_states_reset(PORT));
       tick_q  <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -521,40 +523,50 @@ module bj_gate_list
   assign init_done_o   = init_done;
 
   if (PORT) begin : g_port
+    localparam int EntryBits = $bits(bj_port_entry_t);
+
+    bj_port_entry_t [1:0] advance_rdata;
+
+    // The advance walker needs only the entry, not the close offsets
+    assign advance_rdata[0] = bj_port_entry_t'(ram_rdata[0][EntryBits-1:0]);
+    assign advance_rdata[1] = bj_port_entry_t'(ram_rdata[1][EntryBits-1:0]);
+
     bj_gate_hold #(
         .ENTRIES(ENTRIES)
     ) u_hold (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .lin_i            (lin_i),
-        .inc_i            (inc_i),
-        .stop_i           (walker_stop),
-        .shift_i          (shift_i),
-        .shift_lin_i      (shift_lin_i),
-        .resched_i        (resched_q[1]),
-        .pend_i           (pend_visible && !advance_swapped_q),
-        .cct_i            (cct_advance_q),
-        .pend_bank_i      (pend_bank),
-        .swap_row_i       (swap_row_q),
-        .swap_row_valid_i (swap_valid_q),
-        .len_i            (bank_len_q),
-        .cycle_i          (bank_cycle_q),
-        .ext_i            (bank_ext_q),
-        .rd_req_o         (rd_req[RdAdvance]),
-        .rd_bank_o        (rd_bank[RdAdvance]),
-        .rd_idx_o         (rd_idx[RdAdvance]),
-        .rd_gnt_i         (rd_gnt[RdAdvance]),
-        .rdata_i          (ram_rdata),
-        .main_fire_i      (main_fire),
-        .main_swap_i      (main_swap),
-        .main_skip_i      (main_skip),
-        .main_bank_i      (main_bank),
-        .main_load_bank_i (main_load_bank),
-        .main_load_row_i  (bj_port_row_t'(main_load_row)),
-        .main_next_row_i  (bj_port_row_t'(main_nxt_row)),
-        .running_o        (advance_running),
-        .fire_swap_o      (advance_fire_swap),
-        .hold_o           (hold_q)
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .ahead_i         (ahead_i),
+        .stop_i          (walker_stop),
+        .resched_i       (resched_q[1]),
+        .pend_i          (pend_visible && !advance_swapped_q),
+        .cct_i           (cct_advance_q),
+        .pend_bank_i     (pend_bank),
+        .swap_row_i      (bj_port_entry_t'(swap_row_q[EntryBits-1:0])),
+        .swap_row_valid_i(swap_valid_q),
+        .len_i           (bank_len_q),
+        .cycle_i         (bank_cycle_q),
+        .ext_i           (bank_ext_q),
+        .rd_req_o        (rd_req[RdAdvance]),
+        .rd_bank_o       (rd_bank[RdAdvance]),
+        .rd_idx_o        (rd_idx[RdAdvance]),
+        .rd_gnt_i        (rd_gnt[RdAdvance]),
+        .rdata_i         (advance_rdata),
+        .calc_req_o      (calc_req_o[Walkers-1]),
+        .calc_job_o      (calc_job_o[Walkers-1]),
+        .calc_gnt_i      (calc_gnt_i[Walkers-1]),
+        .calc_rsp_valid_i(calc_rsp_valid_i[Walkers-1]),
+        .calc_rsp_i      (calc_rsp_i[Walkers-1]),
+        .main_fire_i     (main_fire),
+        .main_swap_i     (main_swap),
+        .main_skip_i     (main_skip),
+        .main_bank_i     (main_bank),
+        .main_load_bank_i(main_load_bank),
+        .main_load_row_i (bj_port_entry_t'(main_load_row[EntryBits-1:0])),
+        .main_next_row_i (bj_port_entry_t'(main_nxt_row[EntryBits-1:0])),
+        .running_o       (advance_running),
+        .fire_swap_o     (advance_fire_swap),
+        .hold_o          (hold_q)
     );
 
     // Close offsets of the committed list
@@ -580,19 +592,21 @@ module bj_gate_list
     );
     assign rd_bank[RdPass] = !oper_sel_q;
 
+    bj_port_row_t load_row;
+
+    assign load_row = bj_port_row_t'(main_load_row);
+
     bj_gate_ttc u_ttc (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .lin_i       (lin_i),
+        .ahead_i     (ahead_i),
         .inc_i       (inc_i),
-        .shift_i     (shift_i),
-        .shift_lin_i (shift_lin_i),
         .enable_i    (enable_q),
         .clear_i     (walker_stop),
         .fire_i      (main_fire),
-        .fire_swap_i (main_fire_swap),
-        .nxt_time_i  (main_nxt_time),
-        .nxt_row_i   (bj_port_row_t'(main_nxt_row)),
+        .late_i      (main_late),
+        .load_never_i(load_row.never),
+        .load_close_i(load_row.close),
         .swap_valid_i(pend_visible),
         .cct_i       (cct_q),
         .swap_never_i(first_never),

@@ -23,6 +23,12 @@ package bj_gate_pkg;
   localparam int SGATE_ENTRY_W = INTERVAL_W + 2 + CLASS_W;
 
   typedef struct packed {
+    bj_gate_op_e            op;
+    logic [NUM_CLASSES-1:0] states;
+    logic [INTERVAL_W-1:0]  interval;
+  } bj_port_entry_t;
+
+  typedef struct packed {
     logic [NUM_CLASSES-1:0]                 never;
     logic [NUM_CLASSES-1:0][INTERVAL_W-1:0] close;
     bj_gate_op_e                            op;
@@ -84,6 +90,7 @@ package bj_gate_pkg;
 
   typedef struct packed {
     bj_lin_t          base_lin;
+    bj_lin_t          start_sched;
     bj_lin_t          start_lin;
     logic [SEC_W-1:0] start_sec;
     logic [NS_W-1:0]  start_ns;
@@ -99,6 +106,35 @@ package bj_gate_pkg;
     logic [31:0]      cycle;
     logic [31:0]      advance;
   } bj_list_sched_t;
+
+  // Work for the next-change calculators: the walker's running entry and
+  // cycle, and the change it may have to meet
+  typedef struct packed {
+    logic                  new_cycle;
+    logic                  pend;
+    bj_lin_t               start;
+    bj_lin_t               own_end;
+    bj_lin_t               cct;
+    logic [INTERVAL_W-1:0] interval;
+    logic [31:0]           cycle;
+    logic [31:0]           ext;
+    logic                  last;
+  } bj_calc_job_t;
+
+  typedef struct packed {
+    bj_lin_t          own_end;
+    bj_lin_t          cycle_end;
+    logic             cut;
+    logic             follow;
+    logic [INC_W-1:0] gap;
+    logic             next;
+    bj_lin_t          next_time;
+  } bj_calc_rsp_t;
+
+  // Gate states of a list before its first entry
+  function automatic logic [NUM_CLASSES-1:0] admin_states_reset(input bit port);
+    return port ? '1 : NUM_CLASSES'(1);
+  endfunction
 
   // True when time a is at or after time b
   function automatic logic lin_ge(input bj_lin_t a, input bj_lin_t b);

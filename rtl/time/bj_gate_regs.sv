@@ -60,8 +60,6 @@ module bj_gate_regs
   localparam int RegOperBaseSecHi = 19;
   localparam int RegOperEntry = 20;
 
-  localparam logic [StateW-1:0] AdminStatesReset = PORT ? '1 : StateW'(1);
-
   logic enable_q;
   logic [StateW-1:0] admin_states_q;
   logic [LenW-1:0] admin_len_q;
@@ -107,7 +105,7 @@ module bj_gate_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enable_q       <= 1'b0;
-      admin_states_q <= AdminStatesReset;
+      admin_states_q <= StateW'(admin_states_reset(PORT));
       admin_len_q    <= '0;
       admin_q        <= '0;
     end else if (reg_wr && wr_known) begin

@@ -5,8 +5,9 @@
 // Lists take turns on the calculator for their config changes. A time step
 // while any list is active is armed instead of passed on. We convert it to
 // nanoseconds, find every active list's new cycle start in the new time base
-// one list at a time, then hand the step to the counter and, one cycle later
-// as the counter moves, shift every list by the same amount.
+// one list at a time, then hand the step to the counter. The lists keep their
+// times in schedule time, which the step does not move, and take their
+// restarts in the cycle the counter moves.
 module bj_gate_step
   import bj_pkg::*;
   import bj_gate_pkg::*;
@@ -19,6 +20,7 @@ module bj_gate_step
     output bj_lin_t                        lin_step_o,
     input  bj_lin_t                        lin_i,
     input  logic                           lin_valid_i,
+    input  bj_lin_t                        sched_time_i,
     input  logic           [         31:0] lead_i,
     input  logic           [NUM_LISTS-1:0] math_req_i,
     input  bj_math_req_t   [NUM_LISTS-1:0] math_job_i,
@@ -28,7 +30,6 @@ module bj_gate_step
     output bj_math_rsp_t                   math_rsp_o,
     input  bj_list_sched_t [NUM_LISTS-1:0] sched_i,
     output logic                           shift_o,
-    output bj_lin_t                        shift_lin_o,
     output logic                           set_stop_o,
     output logic                           armed_o,
     output logic                           step_err_o
@@ -54,6 +55,7 @@ module bj_gate_step
   logic owner_step_q;
   logic [LIST_W-1:0] owner_q;
   logic step_err_q;
+  bj_lin_t sched_off_q;
 
   logic any_active;
   logic arm;
@@ -151,7 +153,14 @@ module bj_gate_step
     if (math_done && state_q == StepRun) step_done_o[scan_q[LIST_W-1:0]] = 1'b1;
   end
 
-  assign math_rsp_o = math_rsp;
+  // Change times go to the lists in schedule time, which a step does not move.
+  // A restart is found in the time base after the step, so it also loses
+  // the step itself.
+  always_comb begin
+    math_rsp_o = math_rsp;
+    math_rsp_o.start_sched = math_rsp.start_lin - sched_off_q -
+        (state_q == StepRun ? delta_q : '0);
+  end
 
   // Step sequence
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -166,7 +175,9 @@ module bj_gate_step
       owner_step_q <= 1'b0;
       owner_q      <= '0;
       step_err_q   <= 1'b0;
+      sched_off_q  <= '0;
     end else begin
+      sched_off_q <= lin_i - sched_time_i;
       step_err_q <= state_q != StepIdle && ctl_i.step && !ctl_i.set;
       if (list_take) begin
         owner_step_q <= 1'b0;
@@ -219,7 +230,6 @@ module bj_gate_step
   end
 
   assign shift_o     = state_q == StepShift;
-  assign shift_lin_o = delta_q;
   assign set_stop_o  = ctl_i.set && any_active;
   assign armed_o     = state_q != StepIdle;
   assign step_err_o  = step_err_q;

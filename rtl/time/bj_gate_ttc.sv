@@ -2,28 +2,25 @@
 
 `include "bj_assert.svh"
 
-// We keep the absolute close time of each class for the running entry and
-// for the next one, each already limited by the close that a pending swap
-// brings. The output register is loaded with the close time less the counter
-// of the next cycle, taking the next entry's close time when the walker
-// changes entry in this cycle, so ttc_o is exact in every cycle. With no list
-// running the running close is never, so a pending swap alone sets it.
+// Each class counts down the time to its next close, loaded from the close
+// offset of every entry that starts and reduced by the increment each cycle.
+// A pending swap gives a second figure, the time to the change plus the new
+// list's close offset at its entry 0, and the output takes the smaller one.
+// Both figures are relative to the counter, so a time step moves neither.
 module bj_gate_ttc
   import bj_pkg::*;
   import bj_gate_pkg::*;
 (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
-    input  bj_lin_t                                        lin_i,
+    input  bj_lin_t                                        ahead_i,
     input  logic         [      INC_W-1:0]                 inc_i,
-    input  logic                                           shift_i,
-    input  bj_lin_t                                        shift_lin_i,
     input  logic                                           enable_i,
     input  logic                                           clear_i,
     input  logic                                           fire_i,
-    input  logic                                           fire_swap_i,
-    input  bj_lin_t                                        nxt_time_i,
-    input  bj_port_row_t                                   nxt_row_i,
+    input  logic         [ INTERVAL_W+1:0]                 late_i,
+    input  logic         [NUM_CLASSES-1:0]                 load_never_i,
+    input  logic         [NUM_CLASSES-1:0][INTERVAL_W-1:0] load_close_i,
     input  logic                                           swap_valid_i,
     input  bj_lin_t                                        cct_i,
     input  logic         [NUM_CLASSES-1:0]                 swap_never_i,
@@ -32,93 +29,86 @@ module bj_gate_ttc
     output logic         [NUM_CLASSES-1:0][     TTC_W-1:0] ttc_o
 );
 
+  // Figures saturate at 2^34 ns, well past what the output can show
+  localparam int FigW = INTERVAL_W + 3;
+  localparam logic [FigW-1:0] FigFar = FigW'(1) << (INTERVAL_W + 2);
   localparam logic [TTC_W-1:0] TtcMax = TTC_NEVER - 1'b1;
 
   typedef struct packed {
-    logic    never;
-    bj_lin_t at;
-  } close_t;
+    logic            never;
+    logic [FigW-1:0] left;
+  } figure_t;
 
-  close_t [NUM_CLASSES-1:0] swap_q;
-  close_t [NUM_CLASSES-1:0] next_q;
-  close_t [NUM_CLASSES-1:0] next_eff_q;
-  close_t [NUM_CLASSES-1:0] next_eff_d;
-  close_t [NUM_CLASSES-1:0] cur_q;
-  close_t [NUM_CLASSES-1:0] cur_d;
-  close_t [NUM_CLASSES-1:0] pick;
-  logic [NUM_CLASSES-1:0][TTC_W-1:0] ttc_q;
-  logic [NUM_CLASSES-1:0][TTC_W-1:0] ttc_d;
-  bj_lin_t shift;
+  function automatic logic [FigW-1:0] less(input logic [FigW-1:0] a, input logic [FigW-1:0] b);
+    return a > b ? a - b : '0;
+  endfunction
 
-  assign shift = shift_i ? shift_lin_i : '0;
-
-  function automatic close_t earlier(input close_t a, input close_t b);
+  function automatic figure_t smaller(input figure_t a, input figure_t b);
     if (a.never) return b;
     if (b.never) return a;
-    return lin_ge(a.at, b.at) ? b : a;
+    return a.left > b.left ? b : a;
   endfunction
 
-  function automatic logic [TTC_W-1:0] remaining(input close_t c, input bj_lin_t ahead);
-    bj_lin_t diff;
-    diff = c.at - ahead;
-    if (c.never) return TTC_NEVER;
-    if (diff[LIN_W-1]) return '0;
-    if (diff[LIN_W-2:TTC_W] != '0 || diff[TTC_W-1:0] == TTC_NEVER) return TtcMax;
-    return diff[TTC_W-1:0];
+  function automatic logic [TTC_W-1:0] shown(input figure_t f);
+    if (f.never) return TTC_NEVER;
+    if (f.left > FigW'(TtcMax)) return TtcMax;
+    return f.left[TTC_W-1:0];
   endfunction
 
-  // Close times from the swap and from the next entry
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) next_eff_d[c] = earlier(next_q[c], swap_q[c]);
-  end
+  bj_lin_t to_cct;
+  logic [FigW-1:0] to_cct_q;
+  figure_t [NUM_CLASSES-1:0] swap_q;
+  figure_t [NUM_CLASSES-1:0] run_q;
+  figure_t [NUM_CLASSES-1:0] run_d;
+  logic [NUM_CLASSES-1:0][TTC_W-1:0] ttc_q;
+  logic [NUM_CLASSES-1:0][TTC_W-1:0] ttc_d;
+
+  // Time from the next cycle to the change
+  assign to_cct = cct_i - ahead_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      swap_q     <= '0;
-      next_q     <= '0;
-      next_eff_q <= '0;
+      to_cct_q <= '0;
+      swap_q   <= '0;
     end else begin
+      if (to_cct[LIN_W-1]) to_cct_q <= '0;
+      else if (to_cct[LIN_W-2:FigW-1] != '0) to_cct_q <= FigFar;
+      else to_cct_q <= to_cct[FigW-1:0];
+
       for (int c = 0; c < NUM_CLASSES; c++) begin
         swap_q[c].never <= !swap_valid_i || swap_never_i[c];
-        swap_q[c].at    <= cct_i + bj_lin_t'(swap_close_i[c]) + shift;
-        next_q[c].never <= nxt_row_i.never[c];
-        next_q[c].at    <= nxt_time_i + bj_lin_t'(nxt_row_i.close[c]) + shift;
-        next_eff_q[c].never <= next_eff_d[c].never;
-        next_eff_q[c].at    <= next_eff_d[c].at + shift;
+        swap_q[c].left  <= less(to_cct_q, FigW'(inc_i)) + FigW'(swap_close_i[c]);
       end
     end
   end
 
-  // Close times of the running entry
+  // Running list
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (clear_i) begin
-        cur_d[c] = '{never: 1'b1, at: '0};
-      end else if (fire_swap_i) begin
-        cur_d[c] = swap_q[c];
+        run_d[c] = '{never: 1'b1, left: '0};
       end else if (fire_i) begin
-        cur_d[c] = next_eff_q[c];
+        run_d[c].never = load_never_i[c];
+        run_d[c].left  = less(FigW'(load_close_i[c]), FigW'(late_i));
       end else begin
-        cur_d[c] = earlier(cur_q[c], swap_q[c]);
+        run_d[c].never = run_q[c].never;
+        run_d[c].left  = less(run_q[c].left, FigW'(inc_i));
       end
-      pick[c] = fire_swap_i ? swap_q[c] : fire_i ? next_eff_q[c] : cur_q[c];
       ttc_d[c] = !enable_i ? TTC_NEVER :
-          !open_d_i[c] ? '0 : remaining(pick[c], lin_i + bj_lin_t'(inc_i));
+          !open_d_i[c] ? '0 : shown(smaller(run_d[c], '{never: swap_q[c].never,
+                                                          left: less(swap_q[c].left, FigW'(inc_i))}));
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        cur_q[c].never <= 1'b1;
-        cur_q[c].at    <= '0;
+        run_q[c].never <= 1'b1;
+        run_q[c].left  <= '0;
         ttc_q[c]       <= TTC_NEVER;
       end
     end else begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        cur_q[c].never <= cur_d[c].never;
-        cur_q[c].at    <= cur_d[c].at + shift;
-      end
+      run_q <= run_d;
       ttc_q <= ttc_d;
     end
   end
@@ -126,7 +116,7 @@ module bj_gate_ttc
   assign ttc_o = ttc_q;
 
   // Assertions
-  `BJ_ASSERT(disabled_reads_never, !enable_i |=> &ttc_q)
-  `BJ_ASSERT_KNOWN(ttc_known, ttc_q)
+  `BJ_ASSERT(TtcDisabledReadsNever, !enable_i |=> &ttc_q)
+  `BJ_ASSERT_KNOWN(TtcKnown, ttc_q)
 
 endmodule

@@ -1,260 +1,265 @@
-// Gate list walker: runs one list and keeps its next entry ready in flops
+// Gate list walker: the slots that land the next changes of one list
 
 `include "bj_assert.svh"
 
-// The walker holds the running entry and the next one with the time it
-// starts. It compares that time with the counter one cycle ahead, so the new
-// entry shows in the first cycle at or after its start. After each change it
-// works out the following entry from the cycle end and any pending swap,
-// reads it and has it ready again within about 12 cycles plus the wait for
-// its RAM port. A swap (or the restart after a step) has its own comparator
-// and entry 0 of the pending bank kept ready by the list, so it lands exactly
-// even when it cuts an entry a few nanoseconds after that entry started.
+// The walker keeps the running entry and two slots, each with its own
+// comparator against the time of the next cycle. The next slot holds the
+// following entry of the running cycle. The cycle slot holds the next cycle
+// start, which is the end of the running cycle, a pending swap or the restart
+// after a step, with the row to load then. After every change the arithmetic
+// goes to a shared calculator, and the next entry is read when the answer
+// comes back.
 module bj_gate_walker
   import bj_pkg::*;
   import bj_gate_pkg::*;
 #(
     parameter int ENTRIES = GCL_ENTRIES,
     parameter int WIDTH = PORT_ROW_W,
-    parameter int SETTLE = 2,
     localparam int IdxW = $clog2(ENTRIES),
-    localparam int LenW = IdxW + 1
+    localparam int LenW = IdxW + 1,
+    localparam int LateW = INTERVAL_W + 2
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  bj_lin_t                        lin_i,
-    input  logic    [INC_W-1:0]            inc_i,
-    input  logic                           stop_i,
-    input  logic                           shift_i,
-    input  bj_lin_t                        shift_lin_i,
-    input  logic                           resched_i,
-    input  logic                           pend_i,
-    input  bj_lin_t                        cct_i,
-    input  logic                           pend_bank_i,
-    input  logic    [WIDTH-1:0]            swap_row_i,
-    input  logic                           swap_row_valid_i,
-    input  logic    [      1:0][ LenW-1:0] len_i,
-    input  logic    [      1:0][     31:0] cycle_i,
-    input  logic    [      1:0][     31:0] ext_i,
-    output logic                           rd_req_o,
-    output logic                           rd_bank_o,
-    output logic    [ IdxW-1:0]            rd_idx_o,
-    input  logic                           rd_gnt_i,
-    input  logic    [      1:0][WIDTH-1:0] rdata_i,
-    output logic                           running_o,
-    output logic                           bank_o,
-    output logic    [ IdxW-1:0]            cur_idx_o,
-    output logic    [WIDTH-1:0]            cur_row_o,
-    output logic                           fire_o,
-    output logic                           fire_swap_o,
-    output logic                           skip_next_o,
-    output logic    [WIDTH-1:0]            load_row_o,
-    output logic                           load_bank_o,
-    output bj_lin_t                        nxt_time_o,
-    output logic    [WIDTH-1:0]            nxt_row_o
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  bj_lin_t                             ahead_i,
+    input  logic                                stop_i,
+    input  logic                                resched_i,
+    input  logic                                pend_i,
+    input  bj_lin_t                             cct_i,
+    input  logic                                pend_bank_i,
+    input  logic         [WIDTH-1:0]            swap_row_i,
+    input  logic                                swap_row_valid_i,
+    input  logic         [      1:0][ LenW-1:0] len_i,
+    input  logic         [      1:0][     31:0] cycle_i,
+    input  logic         [      1:0][     31:0] ext_i,
+    output logic                                rd_req_o,
+    output logic                                rd_bank_o,
+    output logic         [ IdxW-1:0]            rd_idx_o,
+    input  logic                                rd_gnt_i,
+    input  logic         [      1:0][WIDTH-1:0] rdata_i,
+    output logic                                calc_req_o,
+    output bj_calc_job_t                        calc_job_o,
+    input  logic                                calc_gnt_i,
+    input  logic                                calc_rsp_valid_i,
+    input  bj_calc_rsp_t                        calc_rsp_i,
+    output logic                                running_o,
+    output logic                                bank_o,
+    output logic         [ IdxW-1:0]            cur_idx_o,
+    output logic                                fire_o,
+    output logic                                fire_swap_o,
+    output logic                                skip_next_o,
+    output logic         [WIDTH-1:0]            load_row_o,
+    output logic                                load_bank_o,
+    output logic         [LateW-1:0]            late_o,
+    output logic         [WIDTH-1:0]            nxt_row_o
 );
 
-  localparam int SettleW = $clog2(SETTLE + 2);
+  // next_time_q is the start of the running entry in NextNone and the start
+  // of the following one in every other state
+  typedef enum logic [2:0] {
+    NextNone,
+    NextEnd,
+    NextRead,
+    NextData,
+    NextValid
+  } next_state_e;
 
-  typedef enum logic [3:0] {
-    WalkIdle,
-    WalkEnds,
-    WalkChoose,
-    WalkNext,
-    WalkRead,
-    WalkData,
-    WalkSettle,
-    WalkWait
-  } walk_state_e;
-
-  walk_state_e state_q;
+  // Running entry
   logic running_q;
   logic bank_q;
   logic [IdxW-1:0] cur_idx_q;
-  logic [WIDTH-1:0] cur_row_q;
-  bj_lin_t entry_start_q;
-  bj_lin_t cycle_start_q;
-  bj_lin_t cycle_end_q;
-  bj_lin_t sum_cycle_q;
-  bj_lin_t sum_ext_q;
-  bj_lin_t entry_end_q;
-  logic cut_q;
+  logic [INTERVAL_W-1:0] cur_interval_q;
+  bj_lin_t own_end_q;
+  logic new_cycle_q;
 
-  logic nxt_valid_q;
-  logic nxt_wrap_q;
-  logic nxt_bank_q;
-  logic [IdxW-1:0] nxt_idx_q;
-  bj_lin_t nxt_time_q;
-  logic [WIDTH-1:0] nxt_row_q;
-  logic [SettleW-1:0] settle_q;
+  // Next slot
+  next_state_e next_q;
+  bj_lin_t next_time_q;
+  logic [WIDTH-1:0] next_row_q;
 
-  bj_lin_t shift;
-  bj_lin_t ahead;
-  logic fire;
+  // Cycle slot
+  logic slot_valid_q;
+  logic slot_swap_q;
+  logic slot_follow_q;
+  logic [INC_W-1:0] slot_gap_q;
+  bj_lin_t slot_time_q;
+  logic [WIDTH-1:0] row0_q;
+
+  // Calculator
+  logic job_want_q;
+  logic job_busy_q;
+
+  bj_lin_t next_diff;
+  bj_lin_t slot_diff;
   logic fire_next;
-  logic fire_swap;
-  logic wrap;
-  logic [IdxW-1:0] new_idx;
-  bj_lin_t new_time;
-  logic new_swap;
-  logic same_next;
-  logic [INTERVAL_W-1:0] cur_interval;
+  logic fire_slot;
+  logic fire;
+  logic follow_due;
+  logic swap_now;
+  bj_lin_t slot_start;
+  logic [WIDTH-1:0] slot_row;
+  logic slot_bank;
+  logic last;
+  logic answer;
+  logic [LateW-1:0] late;
 
-  assign shift = shift_i ? shift_lin_i : '0;
-  assign ahead = lin_i + bj_lin_t'(inc_i);
-  assign fire_swap = pend_i && swap_row_valid_i && lin_ge(ahead, cct_i) && !stop_i;
-  assign fire_next = nxt_valid_q && lin_ge(ahead, nxt_time_q) && !stop_i;
-  assign fire = fire_swap || fire_next;
-  assign cur_interval = cur_row_q[INTERVAL_W-1:0];
+  assign next_diff = ahead_i - next_time_q;
+  assign slot_diff = ahead_i - slot_time_q;
+  assign fire_next = next_q == NextValid && !next_diff[LIN_W-1] && !stop_i;
+  assign fire_slot = slot_valid_q && !slot_diff[LIN_W-1] && !stop_i &&
+      (!slot_swap_q || (pend_i && swap_row_valid_i));
+  assign fire = fire_next || fire_slot;
 
-  // Following entry
+  // A change that follows the cycle end within one increment can land in the
+  // same clock as the wrap. It then replaces the wrap, since the old list's
+  // new cycle would show for no clock at all.
+  assign follow_due = slot_follow_q && pend_i && swap_row_valid_i &&
+      (slot_diff[LIN_W-1:INC_W] != '0 || slot_diff[INC_W-1:0] >= slot_gap_q);
+  assign swap_now = slot_swap_q || follow_due;
+  assign slot_start = follow_due ? cct_i : slot_time_q;
+  assign slot_row = swap_now ? swap_row_i : row0_q;
+  assign slot_bank = swap_now ? pend_bank_i : bank_q;
+  assign last = LenW'(cur_idx_q) + 1'b1 >= len_i[bank_q];
+  assign answer = calc_rsp_valid_i && job_busy_q && !job_want_q && running_q && !fire &&
+      !resched_i;
+
+  // How far past its start the change lands, which the time to close needs
   always_comb begin
-    wrap = (LenW'(cur_idx_q) + 1'b1 >= len_i[bank_q]) || lin_ge(entry_end_q, cycle_end_q);
-    new_time = wrap ? cycle_end_q : entry_end_q;
-    new_idx = wrap ? '0 : cur_idx_q + 1'b1;
-    new_swap = wrap && cut_q;
-    same_next = nxt_valid_q && !new_swap && new_time == nxt_time_q && new_idx == nxt_idx_q &&
-        nxt_bank_q == bank_q;
+    bj_lin_t diff;
+    diff = fire_slot ? slot_diff - bj_lin_t'(follow_due ? slot_gap_q : '0) : next_diff;
+    late = diff[LIN_W-1:LateW] != '0 ? '1 : diff[LateW-1:0];
   end
+
+  always_comb begin
+    calc_job_o           = '0;
+    calc_job_o.new_cycle = new_cycle_q;
+    calc_job_o.pend      = pend_i;
+    calc_job_o.start     = next_time_q;
+    calc_job_o.own_end   = own_end_q;
+    calc_job_o.cct       = cct_i;
+    calc_job_o.interval  = next_q == NextNone ? cur_interval_q : '0;
+    calc_job_o.cycle     = cycle_i[bank_q];
+    calc_job_o.ext       = ext_i[bank_q];
+    calc_job_o.last      = last;
+  end
+
+  assign calc_req_o = job_want_q && !job_busy_q && running_q && !stop_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= WalkIdle;
-      running_q     <= 1'b0;
-      bank_q        <= 1'b0;
-      cur_idx_q     <= '0;
-      cur_row_q     <= '0;
-      entry_start_q <= '0;
-      cycle_start_q <= '0;
-      cycle_end_q   <= '0;
-      sum_cycle_q   <= '0;
-      sum_ext_q     <= '0;
-      entry_end_q   <= '0;
-      cut_q         <= 1'b0;
-      nxt_valid_q   <= 1'b0;
-      nxt_wrap_q    <= 1'b0;
-      nxt_bank_q    <= 1'b0;
-      nxt_idx_q     <= '0;
-      nxt_time_q    <= '0;
-      nxt_row_q     <= '0;
-      settle_q      <= '0;
+      running_q      <= 1'b0;
+      bank_q         <= 1'b0;
+      cur_idx_q      <= '0;
+      cur_interval_q <= '0;
+      own_end_q      <= '0;
+      new_cycle_q    <= 1'b0;
+      next_q         <= NextNone;
+      next_time_q    <= '0;
+      next_row_q     <= '0;
+      slot_valid_q   <= 1'b0;
+      slot_swap_q    <= 1'b0;
+      slot_follow_q  <= 1'b0;
+      slot_gap_q     <= '0;
+      slot_time_q    <= '0;
+      row0_q         <= '0;
+      job_want_q     <= 1'b0;
+      job_busy_q     <= 1'b0;
     end else begin
-      // Every time moves with a step in the cycle the counter moves
-      entry_start_q <= entry_start_q + shift;
-      cycle_start_q <= cycle_start_q + shift;
-      cycle_end_q   <= cycle_end_q + shift;
-      sum_cycle_q   <= sum_cycle_q + shift;
-      sum_ext_q     <= sum_ext_q + shift;
-      entry_end_q   <= entry_end_q + shift;
-      nxt_time_q    <= nxt_time_q + shift;
+      if (calc_gnt_i) begin
+        job_want_q <= 1'b0;
+        job_busy_q <= 1'b1;
+      end
+      if (calc_rsp_valid_i) job_busy_q <= 1'b0;
+
+      // Fetch of the next entry
+      if (next_q == NextRead && rd_gnt_i) next_q <= NextData;
+      if (next_q == NextData) begin
+        next_row_q <= rdata_i[bank_q];
+        next_q     <= NextValid;
+      end
+
+      // Answer from the calculator
+      if (answer) begin
+        own_end_q    <= calc_rsp_i.own_end;
+        new_cycle_q  <= 1'b0;
+        slot_valid_q <= 1'b1;
+        slot_swap_q  <= calc_rsp_i.cut;
+        slot_follow_q <= calc_rsp_i.follow;
+        slot_gap_q   <= calc_rsp_i.gap;
+        slot_time_q  <= calc_rsp_i.cycle_end;
+        next_time_q  <= calc_rsp_i.next_time;
+        if (!calc_rsp_i.next) next_q <= NextEnd;
+        else if (next_q == NextNone || next_q == NextEnd) next_q <= NextRead;
+      end
 
       if (stop_i) begin
-        state_q     <= WalkIdle;
-        running_q   <= 1'b0;
-        nxt_valid_q <= 1'b0;
-      end else if (fire_swap) begin
-        // A swap wins over a normal change due in the same cycle
-        cur_row_q     <= swap_row_i;
-        cur_idx_q     <= '0;
-        entry_start_q <= cct_i + shift;
-        cycle_start_q <= cct_i + shift;
-        bank_q        <= pend_bank_i;
-        running_q     <= 1'b1;
-        nxt_valid_q   <= 1'b0;
-        state_q       <= WalkEnds;
+        running_q    <= 1'b0;
+        next_q       <= NextNone;
+        slot_valid_q <= 1'b0;
+        job_want_q   <= 1'b0;
+      end else if (fire_slot) begin
+        // A cycle start wins over a next entry due in the same cycle
+        running_q      <= 1'b1;
+        bank_q         <= slot_bank;
+        cur_idx_q      <= '0;
+        cur_interval_q <= slot_row[INTERVAL_W-1:0];
+        row0_q         <= slot_row;
+        new_cycle_q    <= 1'b1;
+        next_q         <= NextNone;
+        next_time_q    <= slot_start;
+        job_want_q     <= 1'b1;
+        // A change due soon after this cycle start is armed at once, and the
+        // calculator moves it back to the cycle end when it comes later
+        slot_valid_q   <= !swap_now && pend_i;
+        slot_swap_q    <= 1'b1;
+        slot_follow_q  <= 1'b0;
+        slot_time_q    <= cct_i;
       end else if (fire_next) begin
-        cur_row_q     <= nxt_row_q;
-        cur_idx_q     <= nxt_idx_q;
-        entry_start_q <= nxt_time_q + shift;
-        if (nxt_wrap_q) cycle_start_q <= nxt_time_q + shift;
-        nxt_valid_q <= 1'b0;
-        state_q     <= WalkEnds;
-      end else if (resched_i && running_q) begin
-        state_q <= WalkEnds;
-      end else begin
-        unique case (state_q)
-          // Not running: the first entry comes from the swap comparator
-          WalkIdle: ;
-
-          // Ends of the running entry and of its cycle
-          WalkEnds: begin
-            sum_cycle_q <= cycle_start_q + bj_lin_t'(cycle_i[bank_q]) + shift;
-            sum_ext_q <= cycle_start_q + bj_lin_t'(cycle_i[bank_q]) + bj_lin_t'(ext_i[bank_q]) +
-                shift;
-            entry_end_q <= entry_start_q + bj_lin_t'(cur_interval) + shift;
-            state_q <= WalkChoose;
-          end
-          WalkChoose: begin
-            // A pending change cuts this cycle short, or stretches it when the
-            // stub left after it would be shorter than the extension
-            if (pend_i && !lin_ge(cct_i, sum_ext_q)) begin
-              cycle_end_q <= cct_i + shift;
-              cut_q       <= 1'b1;
-            end else begin
-              cycle_end_q <= sum_cycle_q + shift;
-              cut_q       <= 1'b0;
-            end
-            state_q <= WalkNext;
-          end
-          WalkNext: begin
-            if (same_next) begin
-              state_q <= WalkWait;
-            end else if (new_swap) begin
-              nxt_valid_q <= 1'b0;
-              state_q     <= WalkWait;
-            end else begin
-              nxt_valid_q <= 1'b0;
-              nxt_time_q  <= new_time + shift;
-              nxt_idx_q   <= new_idx;
-              nxt_bank_q  <= bank_q;
-              nxt_wrap_q  <= wrap;
-              state_q     <= WalkRead;
-            end
-          end
-
-          // Fetch
-          WalkRead: if (rd_gnt_i) state_q <= WalkData;
-          WalkData: begin
-            nxt_row_q <= rdata_i[nxt_bank_q];
-            settle_q  <= SettleW'(SETTLE);
-            state_q   <= WalkSettle;
-          end
-          WalkSettle: begin
-            if (settle_q == '0) begin
-              nxt_valid_q <= 1'b1;
-              state_q     <= WalkWait;
-            end else begin
-              settle_q <= settle_q - 1'b1;
-            end
-          end
-          WalkWait: ;
-          default:  state_q <= WalkIdle;
-        endcase
+        cur_idx_q      <= cur_idx_q + 1'b1;
+        cur_interval_q <= next_row_q[INTERVAL_W-1:0];
+        next_q         <= NextNone;
+        job_want_q     <= 1'b1;
+      end else if (resched_i) begin
+        // The cycle end stays armed until the calculator has placed the new
+        // change time
+        if (running_q) begin
+          job_want_q   <= 1'b1;
+          slot_valid_q <= !new_cycle_q;
+          slot_swap_q  <= 1'b0;
+          slot_follow_q <= 1'b0;
+          slot_time_q  <= own_end_q;
+        end else begin
+          slot_valid_q <= pend_i;
+          slot_swap_q  <= 1'b1;
+          slot_follow_q <= 1'b0;
+          slot_time_q  <= cct_i;
+        end
       end
     end
   end
 
-  assign rd_req_o    = state_q == WalkRead && !stop_i && !fire;
-  assign rd_bank_o   = nxt_bank_q;
-  assign rd_idx_o    = nxt_idx_q;
+  assign rd_req_o    = next_q == NextRead && !stop_i && !fire;
+  assign rd_bank_o   = bank_q;
+  assign rd_idx_o    = cur_idx_q + 1'b1;
   assign running_o   = running_q;
   assign bank_o      = bank_q;
   assign cur_idx_o   = cur_idx_q;
-  assign cur_row_o   = cur_row_q;
   assign fire_o      = fire;
-  assign fire_swap_o = fire_swap;
-  assign skip_next_o = fire_swap && fire_next;
-  assign load_row_o  = fire_swap ? swap_row_i : nxt_row_q;
-  assign load_bank_o = fire_swap ? pend_bank_i : bank_q;
-  assign nxt_time_o  = nxt_time_q;
-  assign nxt_row_o   = nxt_row_q;
+  assign fire_swap_o = fire_slot && swap_now;
+  assign skip_next_o = fire_slot && fire_next;
+  assign load_row_o  = fire_slot ? slot_row : next_row_q;
+  assign load_bank_o = fire_slot ? slot_bank : bank_q;
+  assign late_o      = late;
+  assign nxt_row_o   = next_row_q;
 
   // Assertions
-  `BJ_ASSERT(fire_needs_next, fire_next |-> nxt_valid_q)
-  `BJ_ASSERT(first_fire_swaps, fire && !running_q |-> fire_swap)
-  `BJ_ASSERT(grant_when_asked, rd_gnt_i |-> rd_req_o)
-  `BJ_ASSERT(index_in_list, running_q |-> LenW'(cur_idx_q) < len_i[bank_q] || cur_idx_q == '0)
-  `BJ_ASSERT_KNOWN(state_known, state_q)
-  `BJ_ASSERT_KNOWN(fire_known, fire)
+  `BJ_ASSERT(WalkerFirstFireSwaps, fire && !running_q |-> fire_slot && slot_swap_q)
+  `BJ_ASSERT(WalkerGrantWhenAsked, rd_gnt_i |-> rd_req_o)
+  `BJ_ASSERT(WalkerCalcGrantWhenAsked, calc_gnt_i |-> calc_req_o)
+  `BJ_ASSERT(WalkerOneJob, calc_rsp_valid_i |-> job_busy_q)
+  `BJ_ASSERT(WalkerIndexInList,
+             running_q |-> LenW'(cur_idx_q) < len_i[bank_q] || cur_idx_q == '0)
+  `BJ_ASSERT_KNOWN(WalkerNextKnown, next_q)
+  `BJ_ASSERT_KNOWN(WalkerFireKnown, fire)
 
 endmodule

@@ -2,6 +2,7 @@ rtl/time/bj_gate_pkg.sv
 rtl/time/bj_time_counter.sv
 rtl/time/bj_gate_math.sv
 rtl/time/bj_gate_step.sv
+rtl/time/bj_gate_calc.sv
 rtl/time/bj_gate_walker.sv
 rtl/time/bj_gate_offsets.sv
 rtl/time/bj_gate_ttc.sv

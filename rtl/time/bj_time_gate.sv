@@ -51,7 +51,8 @@ module bj_time_gate
   bj_math_rsp_t math_rsp;
   bj_list_sched_t [NUM_LISTS-1:0] sched;
   logic shift;
-  bj_lin_t shift_lin;
+  bj_lin_t sched_q;
+  bj_lin_t ahead;
   logic set_stop;
   logic step_armed;
   logic step_err;
@@ -78,6 +79,7 @@ module bj_time_gate
       .lin_step_o  (lin_step),
       .lin_i       (lin),
       .lin_valid_i (lin_valid),
+      .sched_time_i(sched_q),
       .lead_i      (32'(lead_q)),
       .math_req_i  (math_req),
       .math_job_i  (math_job),
@@ -87,11 +89,87 @@ module bj_time_gate
       .math_rsp_o  (math_rsp),
       .sched_i     (sched),
       .shift_o     (shift),
-      .shift_lin_o (shift_lin),
       .set_stop_o  (set_stop),
       .armed_o     (step_armed),
       .step_err_o  (step_err)
   );
+
+  // Schedule time runs with the counter but skips its steps, so an armed step
+  // leaves every list time and comparison as it was
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) sched_q <= '0;
+    else sched_q <= sched_q + bj_lin_t'(inc);
+  end
+
+  assign ahead = sched_q + bj_lin_t'(inc);
+
+  // Next-change calculators: one for the port lists with their advance
+  // walkers, one for each group of stream gate lists
+  localparam int CalcClients = 16;
+  localparam int NumCalcs = 1 + (NUM_SGATES + CalcClients - 1) / CalcClients;
+  localparam int ClientW = $clog2(CalcClients);
+
+  logic [NUM_LISTS-1:0][1:0] list_calc_req;
+  bj_calc_job_t [NUM_LISTS-1:0][1:0] list_calc_job;
+  logic [NUM_LISTS-1:0][1:0] list_calc_gnt;
+  logic [NUM_LISTS-1:0][1:0] list_calc_rsp_valid;
+  bj_calc_rsp_t [NUM_LISTS-1:0][1:0] list_calc_rsp;
+  logic [NumCalcs*CalcClients-1:0] calc_req;
+  bj_calc_job_t [NumCalcs*CalcClients-1:0] calc_job;
+  logic [NumCalcs*CalcClients-1:0] calc_gnt;
+  logic [NumCalcs-1:0] calc_rsp_valid;
+  logic [NumCalcs-1:0][ClientW-1:0] calc_rsp_client;
+  bj_calc_rsp_t [NumCalcs-1:0] calc_rsp;
+
+  // Port p's main walker is client p of calculator 0 and its advance walker
+  // client 8 + p. Stream gate g is client g % 16 of calculator 1 + g / 16.
+  function automatic int walker_slot(int list, int walker);
+    if (list < NUM_NET_PORTS) return list + walker * NUM_NET_PORTS;
+    return CalcClients + list - NUM_NET_PORTS;
+  endfunction
+
+  always_comb begin
+    calc_req = '0;
+    for (int k = 0; k < NumCalcs * CalcClients; k++) calc_job[k] = '0;
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      for (int w = 0; w < 2; w++) begin
+        if (l < NUM_NET_PORTS || w == 0) begin
+          calc_req[walker_slot(l, w)] = list_calc_req[l][w];
+          calc_job[walker_slot(l, w)] = list_calc_job[l][w];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      for (int w = 0; w < 2; w++) begin
+        int slot;
+        int calc;
+        slot = walker_slot(l, w);
+        calc = slot / CalcClients;
+        list_calc_gnt[l][w] = calc_gnt[slot];
+        list_calc_rsp_valid[l][w] = calc_rsp_valid[calc] &&
+            calc_rsp_client[calc] == ClientW'(slot % CalcClients);
+        list_calc_rsp[l][w] = calc_rsp[calc];
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumCalcs; k++) begin : g_calc
+    bj_gate_calc #(
+        .CLIENTS(CalcClients)
+    ) u_calc (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .req_i       (calc_req[k*CalcClients+:CalcClients]),
+        .job_i       (calc_job[k*CalcClients+:CalcClients]),
+        .gnt_o       (calc_gnt[k*CalcClients+:CalcClients]),
+        .rsp_valid_o (calc_rsp_valid[k]),
+        .rsp_client_o(calc_rsp_client[k]),
+        .rsp_o       (calc_rsp[k])
+    );
+  end
 
   // Register decode
   logic [AXIL_ADDR_W-1:0] reg_addr;
@@ -338,12 +416,19 @@ module bj_time_gate
       tbl_req.valid = tbl_send_q && tbl_list_q == LIST_W'(l);
     end
 
+    localparam int Walkers = IsPort ? 2 : 1;
+
+    if (!IsPort) begin : g_one_walker
+      assign list_calc_req[l][1] = 1'b0;
+      assign list_calc_job[l][1] = '0;
+    end
+
     bj_gate_list #(
         .PORT(IsPort)
     ) u_list (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .lin_i        (lin),
+        .ahead_i      (ahead),
         .inc_i        (inc),
         .lead_i       (32'(lead_q)),
         .reg_req_i    (reg_req),
@@ -360,8 +445,12 @@ module bj_time_gate
         .step_done_i  (step_done[l]),
         .math_rsp_i   (math_rsp),
         .sched_o      (sched[l]),
+        .calc_req_o      (list_calc_req[l][Walkers-1:0]),
+        .calc_job_o      (list_calc_job[l][Walkers-1:0]),
+        .calc_gnt_i      (list_calc_gnt[l][Walkers-1:0]),
+        .calc_rsp_valid_i(list_calc_rsp_valid[l][Walkers-1:0]),
+        .calc_rsp_i      (list_calc_rsp[l][Walkers-1:0]),
         .shift_i      (shift),
-        .shift_lin_i  (shift_lin),
         .set_stop_i   (set_stop),
         .state_o      (state),
         .hold_o       (hold),

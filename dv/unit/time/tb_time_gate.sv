@@ -553,6 +553,7 @@ module tb_time_gate;
           end
         end else begin
           if (sgate[l-NUM_NET_PORTS].tick != (moved > 0)) begin
+            m.dump(now);
             $fatal(1, "cycle %0d time %0d: stream gate %0d tick %0b, %0d entries started", cycle,
                    now, l - NUM_NET_PORTS, sgate[l-NUM_NET_PORTS].tick, moved);
           end
