@@ -132,6 +132,8 @@ package bj_pkg;
   // Cut-through
   localparam int CT_RING_BEATS = 64;
   localparam int CT_RING_W = $clog2(CT_RING_BEATS);
+  localparam int CT_WINDOW_BEATS = 64;
+  localparam int CT_WINDOW_W = $clog2(CT_WINDOW_BEATS);
   localparam int BEAT_IDX_W = 10;
 
   // Register access
@@ -603,7 +605,9 @@ package bj_pkg;
   } bj_commit_stat_t;
 
   // One beat of an express context's cut-through ring, with the cell it is
-  // written to (addr)
+  // written to (addr). last marks the frame's final stored beat, which for a
+  // frame cut short is the beat that closes its last cell, and err is tuser
+  // or the cut. The FCS outcome comes later, in the progress counters.
   typedef struct packed {
     bj_beat_t beat;
     bj_cell_t addr;
@@ -625,13 +629,27 @@ package bj_pkg;
     logic                     settled;
   } bj_ct_count_t;
 
-  // Progress record of an express receive context, every cycle. Beat n of
-  // the frame (from 0) sits in ring slot n mod CT_RING_BEATS while
-  // beats - CT_RING_BEATS <= n < beats.
+  // Progress record of an express receive context, every cycle
   typedef struct packed {
-    bj_ct_count_t                    count;
-    bj_ct_beat_t [CT_RING_BEATS-1:0] ring;
+    bj_ct_count_t count;
   } bj_ct_prog_t;
+
+  // Cut-through stream of an express receive context. After a claim the
+  // context replays the claimed frame from beat 0, one beat per cycle, and
+  // then passes on each new beat as it is written, with no back-pressure.
+  typedef struct packed {
+    logic                  valid;
+    logic [TAG_W-1:0]      tag;
+    logic [BEAT_IDX_W-1:0] index;
+    bj_ct_beat_t           beat;
+  } bj_ct_stream_t;
+
+  // Replay request to an express receive context, from the claims that name
+  // it as ingress
+  typedef struct packed {
+    logic             valid;
+    logic [TAG_W-1:0] tag;
+  } bj_ct_replay_t;
 
   // Cut-through decision to one egress port, a one-cycle pulse from commit
   // with the queue manager's answer, for an accepted copy only. The port's

@@ -32,10 +32,13 @@ module bj_rx_adapter
     output bj_end_t        [NUM_SIDES-1:0]                  end_o,
     input  logic           [NUM_SIDES-1:0]                  retire_i,
     output bj_rx_stat_t    [NUM_SIDES-1:0]                  stat_o,
-    output bj_ct_prog_t                                     ct_prog_o
+    input  bj_ct_replay_t                                   ct_replay_i,
+    output bj_ct_prog_t                                     ct_prog_o,
+    output bj_ct_stream_t                                   ct_stream_o
 );
 
   bj_ct_prog_t [NUM_SIDES-1:0] ct_prog;
+  bj_ct_stream_t [NUM_SIDES-1:0] ct_stream;
 
   for (genvar side = 0; side < NUM_SIDES; side++) begin : g_side
     bj_rx_context #(
@@ -66,15 +69,18 @@ module bj_rx_adapter
         .end_o        (end_o[side]),
         .retire_i     (retire_i[side]),
         .stat_o       (stat_o[side]),
-        .ct_prog_o    (ct_prog[side])
+        .ct_replay_i  (side == SIDE_EXP ? ct_replay_i : '0),
+        .ct_prog_o    (ct_prog[side]),
+        .ct_stream_o  (ct_stream[side])
     );
   end
 
   // Only the express context of a network port follows its frames
   assign ct_prog_o = ct_prog[SIDE_EXP];
+  assign ct_stream_o = ct_stream[SIDE_EXP];
 
-  logic unused_ct_prog;
-  assign unused_ct_prog = ^ct_prog[SIDE_PRE];
+  logic unused_ct;
+  assign unused_ct = ^{ct_prog[SIDE_PRE], ct_stream[SIDE_PRE]};
 
   `BJ_ASSERT_KNOWN(RxReadyKnown, rx_ready_o)
   `BJ_ASSERT_KNOWN(EndValidKnown, end_valid_o)

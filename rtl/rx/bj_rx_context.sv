@@ -41,7 +41,9 @@ module bj_rx_context
     output bj_end_t                          end_o,
     input  logic                             retire_i,
     output bj_rx_stat_t                      stat_o,
-    output bj_ct_prog_t                      ct_prog_o
+    input  bj_ct_replay_t                    ct_replay_i,
+    output bj_ct_prog_t                      ct_prog_o,
+    output bj_ct_stream_t                    ct_stream_o
 );
 
   localparam int NumBufs = 2;
@@ -522,10 +524,11 @@ module bj_rx_context
   assign end_o = end_q;
   assign stat_o = stat_q;
 
-  // Cut-through progress
+  // Cut-through progress and stream
   if (CtCapable) begin : g_ct
     logic [NumBufs-1:0] open_cell;
     logic [NumBufs-1:0][TAG_W-1:0] open_tag;
+    bj_ct_beat_t ring_beat;
 
     for (genvar b = 0; b < NumBufs; b++) begin : g_open
       assign open_cell[b] = buf_state_q[b] != BUF_FREE && !(grant && write_q == 1'(b));
@@ -540,8 +543,6 @@ module bj_rx_context
         .start_i    (start_store),
         .start_tag_i(tag_q),
         .beat_i     (write_beat),
-        .beat_data_i(rx_beat_i),
-        .beat_cell_i(slot_q[0]),
         .write_i    (grant),
         .write_end_i(buf_is_end_q[write_q]),
         .write_tag_i(buf_end_q[write_q].tag),
@@ -553,13 +554,31 @@ module bj_rx_context
         .open_tag_i (open_tag),
         .prog_o     (ct_prog_o)
     );
-  end else begin : g_no_ct
 
-    // Zeroed field by field, the record is too wide for one replication
+    // The beat that closes a cut frame is its last in the ring
     always_comb begin
-      ct_prog_o.count = '0;
-      for (int i = 0; i < CT_RING_BEATS; i++) ct_prog_o.ring[i] = '0;
+      ring_beat.beat = rx_beat_i;
+      ring_beat.beat.last = close_last;
+      ring_beat.beat.err = rx_beat_i.err || cut_oversize || cut_trunc;
+      ring_beat.addr = slot_q[0];
     end
+
+    bj_rx_ct_ring u_ct_ring (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .start_i    (start_store),
+        .start_tag_i(tag_q),
+        .beat_i     (write_beat),
+        .beat_data_i(ring_beat),
+        .replay_i   (ct_replay_i),
+        .stream_o   (ct_stream_o)
+    );
+  end else begin : g_no_ct
+    logic unused_replay;
+
+    assign ct_prog_o = '0;
+    assign ct_stream_o = '0;
+    assign unused_replay = ^ct_replay_i;
   end
 
   // Handshakes

@@ -1,8 +1,8 @@
-// Cut-through progress of an express receive context. We follow the last
-// frame the context started to store: its beats go into a ring of the last
-// CT_RING_BEATS beats, its cell writes are counted at their grant, and done
-// and err are set once the frame's error outcome is final. settled tells a
-// reader of an older frame that every cell before the shown frame is written.
+// Cut-through progress counters of an express receive context. We follow the
+// last frame the context started to store: its beats and its granted cell
+// writes are counted, and done and err are set once the frame's error outcome
+// is final. settled tells a reader of an older frame that every cell before
+// the shown frame is written.
 
 `include "bj_assert.svh"
 
@@ -17,8 +17,6 @@ module bj_rx_ct_prog
     input  logic                     start_i,
     input  logic [        TAG_W-1:0] start_tag_i,
     input  logic                     beat_i,
-    input  bj_beat_t                 beat_data_i,
-    input  bj_cell_t                 beat_cell_i,
     // Cell writes granted, with the frame they belong to
     input  logic                     write_i,
     input  logic                     write_end_i,
@@ -43,13 +41,10 @@ module bj_rx_ct_prog
   logic settled_q;
   logic settled_d;
   logic [TAG_W-1:0] next_tag;
-  bj_ct_beat_t [CT_RING_BEATS-1:0] ring_q;
 
-  logic [CT_RING_W-1:0] slot;
   logic own_write;
   logic own_check;
 
-  assign slot = start_i ? '0 : beats_q[CT_RING_W-1:0];
   assign own_write = write_i && active_q && write_tag_i == tag_q;
   assign own_check = check_i && check_tag_i == tag_q;
 
@@ -97,14 +92,6 @@ module bj_rx_ct_prog
     end
   end
 
-  // Ring contents are covered by beats and need no reset
-  always_ff @(posedge clk_i) begin
-    if (beat_i) begin
-      ring_q[slot].beat <= beat_data_i;
-      ring_q[slot].addr <= beat_cell_i;
-    end
-  end
-
   always_comb begin
     prog_o.count.active  = active_q;
     prog_o.count.tag     = tag_q;
@@ -113,7 +100,6 @@ module bj_rx_ct_prog
     prog_o.count.done    = done_q;
     prog_o.count.err     = err_q;
     prog_o.count.settled = settled_q;
-    prog_o.ring          = ring_q;
   end
 
   `BJ_ASSERT(StartIsBeat, start_i |-> beat_i)

@@ -120,6 +120,9 @@ module bj_tsn_switch
   // Cut-through
   bj_ct_prog_t [NUM_PORTS-1:0] rx_ct_prog;
   bj_ct_prog_t [NUM_NET_PORTS-1:0] ct_prog;
+  bj_ct_stream_t [NUM_PORTS-1:0] rx_ct_stream;
+  bj_ct_stream_t [NUM_NET_PORTS-1:0] ct_stream;
+  bj_ct_replay_t [NUM_PORTS-1:0] ct_replay;
   bj_ct_claim_t [NUM_NET_PORTS-1:0] ct_claim;
   logic [NUM_NET_PORTS-1:0] ct_idle;
   logic [NUM_FILTERS-1:0] ct_filter_hold;
@@ -346,12 +349,29 @@ module bj_tsn_switch
         .end_o        (end_rec[2*p+:NUM_SIDES]),
         .retire_i     (retire[2*p+:NUM_SIDES]),
         .stat_o       (rx_stat[2*p+:NUM_SIDES]),
-        .ct_prog_o    (rx_ct_prog[p])
+        .ct_replay_i  (ct_replay[p]),
+        .ct_prog_o    (rx_ct_prog[p]),
+        .ct_stream_o  (rx_ct_stream[p])
     );
+  end
+
+  // Replay requests. Every copy of a frame is claimed in the same cycle, so
+  // one replay serves them all.
+  always_comb begin
+    ct_replay = '0;
+    for (int i = 0; i < NUM_NET_PORTS; i++) begin
+      for (int e = 0; e < NUM_NET_PORTS; e++) begin
+        if (ct_claim[e].valid && 32'(ct_claim[e].ingress) == i) begin
+          ct_replay[i].valid = 1'b1;
+          ct_replay[i].tag   = ct_replay[i].tag | ct_claim[e].tag;
+        end
+      end
+    end
   end
 
   // Cut-through inputs of commit, from the network ports
   assign ct_prog = rx_ct_prog[NUM_NET_PORTS-1:0];
+  assign ct_stream = rx_ct_stream[NUM_NET_PORTS-1:0];
 
   for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_ct
     assign ct_enable[p]   = cfg.port[p].ct_enable;
@@ -552,6 +572,7 @@ module bj_tsn_switch
         .ts_evt_o        (ts_evt[p]),
         .ct_claim_i      (ct_claim_port),
         .ct_prog_i       (ct_prog),
+        .ct_stream_i     (ct_stream),
         .ct_idle_o       (ct_idle_port)
     );
   end
@@ -595,9 +616,12 @@ module bj_tsn_switch
   `BJ_ASSERT(TopInitStays, init_done |=> init_done)
   `BJ_ASSERT_KNOWN(TopHoldKnown, hold_req_o)
   `BJ_ASSERT_KNOWN(TopIrqKnown, irq_o)
+  `BJ_ASSERT(TopReplayOneTag,
+             ct_claim[0].valid && ct_claim[1].valid && ct_claim[0].ingress == ct_claim[1].ingress
+             |-> ct_claim[0].tag == ct_claim[1].tag)
 
   logic unused_ct;
-  assign unused_ct = ^rx_ct_prog[MGMT_PORT];
+  assign unused_ct = ^{rx_ct_prog[MGMT_PORT], rx_ct_stream[MGMT_PORT]};
 
   // Commit reads its pending counts itself, and its port serves the unit testbench
   logic unused_pending;

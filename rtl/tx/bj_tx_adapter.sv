@@ -20,9 +20,11 @@ module bj_tx_adapter
     input  logic           [NUM_CLASSES-1:0] preempt_i,
     input  logic                             hold_req_i,
     input  bj_speed_e                        speed_i,
-    // Cut-through claim and the progress of every express receive context
+    // Cut-through claim, and the progress and stream of every express
+    // receive context
     input  bj_ct_claim_t                     ct_claim_i,
     input  bj_ct_prog_t    [NUM_NET_PORTS-1:0] ct_prog_i,
+    input  bj_ct_stream_t  [NUM_NET_PORTS-1:0] ct_stream_i,
     output logic                             ct_claimed_o,
     output logic                             ct_busy_o,
     input  logic           [NUM_CLASSES-1:0] head_valid_i,
@@ -293,7 +295,7 @@ module bj_tx_adapter
 
   if (PORT == MGMT_PORT) begin : g_no_ct
     logic unused_ct;
-    assign unused_ct = ^{ct_claim_i, ct_prog_i, speed_i, ct_beat_ready};
+    assign unused_ct = ^{ct_claim_i, ct_prog_i, ct_stream_i, speed_i, ct_beat_ready};
     assign rd_valid_o = side_rd_valid;
     assign side_rd_ready = rd_ready_i;
     assign rd_req_o = side_rd_req;
@@ -321,6 +323,7 @@ module bj_tx_adapter
         .speed_i       (speed_i),
         .claim_i       (ct_claim_i),
         .prog_i        (ct_prog_i),
+        .stream_i      (ct_stream_i),
         .start_i       (cut_start[SIDE_EXP]),
         .start_desc_i  (start_desc[SIDE_EXP]),
         .rd_valid_o    (ct_rd_valid),

@@ -1,8 +1,9 @@
 // Cut-through reader of a network port's express side. From the claim on it
-// registers the ingress context's counters every cycle, with the two ring
-// slots it may read next, and, once the
-// frame is selected, collects its beats in order from the ring or from rows
-// read back from the banks, whichever has them first. Every cell of the frame
+// registers the ingress context's counters and its cut-through stream every
+// cycle, and keeps the claimed frame's beats in a window RAM of its own.
+// Beats go out in order from the window or from rows read back from the
+// banks, whichever has them first, and a beat that finds the window full
+// comes from the banks with the rest of the frame. Every cell of the frame
 // is read once after its write has completed, which also frees it. Beats go
 // to the editor with one beat of lookahead, so the length and the stomp are
 // known before the body ends.
@@ -17,6 +18,7 @@ module bj_tx_ct_reader
     input  bj_speed_e                              speed_i,
     input  bj_ct_claim_t                           claim_i,
     input  bj_ct_prog_t   [NUM_NET_PORTS-1:0]      prog_i,
+    input  bj_ct_stream_t [NUM_NET_PORTS-1:0]      stream_i,
     // Claimed frame selected
     input  logic                                   start_i,
     input  bj_desc_t                               start_desc_i,
@@ -50,6 +52,8 @@ module bj_tx_ct_reader
   localparam int CountOctetW = $clog2(KEEP_W + 1);
   localparam int AddrDepth = 8;
   localparam int AddrCountW = $clog2(AddrDepth + 1);
+  localparam int OutDepth = 3;
+  localparam int OutCountW = $clog2(OutDepth + 1);
 
   typedef struct packed {
     logic [FRAME_CELLS_W-1:0] index;
@@ -89,16 +93,7 @@ module bj_tx_ct_reader
   logic [TAG_W-1:0] tag_q;
   logic [LEN_W-1:0] max_sdu_q;
   bj_ct_count_t snap_q;
-  bj_ct_beat_t fill_slot_q;
-  bj_ct_beat_t fill_next_slot_q;
-  logic fill_moved_q;
-  bj_cell_t learn_slot_q;
-  bj_cell_t learn_next_slot_q;
-  logic learn_moved_q;
-  bj_ct_beat_t fill_slot;
-  bj_cell_t learn_slot_addr;
-  logic [BEAT_IDX_W-1:0] fill_base;
-  logic [FRAME_CELLS_W-1:0] learn_base;
+  bj_ct_stream_t stream_q;
   logic snap_valid_q;
   logic lost_q;
   logic done_q;
@@ -119,6 +114,16 @@ module bj_tx_ct_reader
   logic [FRAME_CELLS_W-1:0] rsp_index_q;
   logic slot_valid_q;
   bj_rd_req_t slot_req_q;
+
+  // Window
+  logic [BEAT_IDX_W-1:0] win_in_q;
+  logic [BEAT_IDX_W-1:0] win_rd_q;
+  logic [BEAT_IDX_W-1:0] win_head_q;
+  logic win_stop_q;
+  logic win_pend_q;
+  bj_beat_t [OutDepth-1:0] out_q;
+  logic [OutCountW-1:0] out_count_q;
+  bj_beat_t win_rdata;
 
   // Beat collection
   logic [BEAT_IDX_W-1:0] fill_q;
@@ -148,7 +153,7 @@ module bj_tx_ct_reader
   logic learn_pop;
   bj_cell_t learn_addr;
   logic [AddrCountW-1:0] learn_count;
-  logic ring_push;
+  logic stream_push;
   logic row_next1;
   logic hint_push;
   bj_cell_t learn_in;
@@ -174,10 +179,17 @@ module bj_tx_ct_reader
   logic row_final;
   logic [CELL_COUNT_W-1:0] row_octets;
   bj_beat_t row_beat;
-  logic in_ring;
-  logic ring_ok;
-  bj_beat_t ring_beat;
-  logic ring_last;
+  logic ours;
+  logic take;
+  logic take_direct;
+  logic win_read;
+  logic win_here;
+  logic win_stale;
+  logic win_ok;
+  logic out_pop;
+  logic out_push;
+  bj_beat_t out_in;
+  bj_beat_t win_beat;
   logic push;
   bj_beat_t push_beat;
   logic push_last;
@@ -186,7 +198,7 @@ module bj_tx_ct_reader
   logic pop;
   logic finish;
   logic sdu_over;
-  logic [CountOctetW-1:0] ring_next_octets;
+  logic [CountOctetW-1:0] win_next_octets;
   logic next_long;
   logic unused_desc;
 
@@ -203,38 +215,13 @@ module bj_tx_ct_reader
     if (!rst_ni) begin
       snap_q       <= '0;
       snap_valid_q <= 1'b0;
+      stream_q     <= '0;
     end else begin
       snap_q       <= prog_i[snap_sel].count;
-      snap_valid_q   <= claim_i.valid || (track_q && !finish);
+      snap_valid_q <= claim_i.valid || (track_q && !finish);
+      stream_q     <= stream_i[snap_sel];
     end
   end
-
-  // Ring slots for this cycle's fill and learn positions and the ones after,
-  // picked next cycle by whether the position moved. Taking both keeps the
-  // push decision out of the slot mux.
-  assign fill_base = claim_i.valid ? '0 : fill_q;
-  assign learn_base = claim_i.valid ? FRAME_CELLS_W'(1) : learn_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_moved_q  <= 1'b0;
-      learn_moved_q <= 1'b0;
-    end else begin
-      fill_moved_q  <= !claim_i.valid && push;
-      learn_moved_q <= !claim_i.valid && learn_push;
-    end
-  end
-
-  // Ring data needs no reset, beats qualifies it
-  always_ff @(posedge clk_i) begin
-    fill_slot_q       <= prog_i[snap_sel].ring[CT_RING_W'(fill_base)];
-    fill_next_slot_q  <= prog_i[snap_sel].ring[CT_RING_W'(fill_base + 1'b1)];
-    learn_slot_q      <= prog_i[snap_sel].ring[CT_RING_W'({learn_base, 2'b00})].addr;
-    learn_next_slot_q <= prog_i[snap_sel].ring[CT_RING_W'({learn_base + 1'b1, 2'b00})].addr;
-  end
-
-  assign fill_slot = fill_moved_q ? fill_next_slot_q : fill_slot_q;
-  assign learn_slot_addr = learn_moved_q ? learn_next_slot_q : learn_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -275,7 +262,7 @@ module bj_tx_ct_reader
   // The first beat also waits for a few beats at hand, so a frame that
   // starts from the banks has rows ahead before it goes
   assign at_hand = 32'(bq_count_q) + BEATS_PER_CELL * 32'(row_count)
-      + (match && snap_q.beats > fill_q ? 32'(snap_q.beats - fill_q) : 0);
+      + (win_in_q > fill_q ? 32'(win_in_q - fill_q) : 0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -287,18 +274,17 @@ module bj_tx_ct_reader
     end
   end
 
-  // Addresses of cells 1 on go into a FIFO in order: from the ring while it
-  // shows them, and once one is missed from the rows, next1 to catch up and
-  // then next2 one cycle later, so that two reads can be in flight
+  // Addresses of cells 1 on go into a FIFO in order: from the stream while
+  // it brings them, and once one is missed from the rows, next1 to catch up
+  // and then next2 one cycle later, so that two reads can be in flight
   assign learn_beat = BEAT_IDX_W'({learn_q, 2'b00});
-  assign learn_seen = match && snap_q.beats > learn_beat
-      && 32'(snap_q.beats) <= 32'(learn_beat) + CT_RING_BEATS;
-  assign learn_passed = !match || 32'(snap_q.beats) > 32'(learn_beat) + CT_RING_BEATS;
-  assign ring_push = track_q && snap_valid_q && !learn_stop_q && learn_seen;
+  assign learn_seen = ours && stream_q.index == learn_beat;
+  assign learn_passed = ours && stream_q.index[1:0] == 2'b00 && stream_q.index > learn_beat;
+  assign stream_push = track_q && !learn_stop_q && learn_seen;
   assign row_next1 = rd_rsp_valid_i && !rd_rsp_row_i.last && rsp_index_q + 1'b1 == learn_q;
   assign hint_push = hint_valid_q && hint_index_q == learn_q;
-  assign learn_push = (ring_push || row_next1 || hint_push) && learn_ready;
-  assign learn_in = ring_push ? learn_slot_addr
+  assign learn_push = (stream_push || row_next1 || hint_push) && learn_ready;
+  assign learn_in = stream_push ? stream_q.beat.addr
       : row_next1 ? rd_rsp_row_i.next1 : hint_addr_q;
   assign learn_pop = started_q && !addr_ok_q && learn_valid && !start_i;
 
@@ -331,7 +317,7 @@ module bj_tx_ct_reader
       hint_valid_q <= 1'b0;
     end else begin
       if (learn_push) learn_q <= learn_q + 1'b1;
-      if (snap_valid_q && !learn_stop_q && learn_passed && !learn_seen) learn_stop_q <= 1'b1;
+      if (learn_passed || stream_push && !learn_ready) learn_stop_q <= 1'b1;
 
       // next2 is only a hint, a read of it waits until the cell is known to
       // be part of the frame
@@ -445,24 +431,93 @@ module bj_tx_ct_reader
     row_beat.err  = row_final && row_head.row.last && row_head.row.err;
   end
 
-  // Next beat from the ring, once it is known whether it is the last
-  assign in_ring = match && snap_q.beats > fill_q
-      && 32'(snap_q.beats) <= 32'(fill_q) + CT_RING_BEATS;
-  assign ring_last = done_now && fill_q + 1'b1 == total_now;
-  assign ring_ok = in_ring && (snap_q.beats > fill_q + 1'b1 || done_now);
+  // Window. Stream beats of the claimed frame are taken in order from beat
+  // 0. The first beat that can't be taken stops the window for the rest of
+  // the frame, because those beats come from the banks anyway.
+  assign ours = stream_q.valid && track_q && stream_q.tag == tag_q;
+  assign take = ours && !win_stop_q && stream_q.index == win_in_q
+      && win_in_q - win_rd_q < BEAT_IDX_W'(CT_WINDOW_BEATS);
+  assign take_direct = take && win_rd_q == win_in_q && !win_pend_q
+      && out_count_q != OutCountW'(OutDepth);
+  assign win_read = win_rd_q != win_in_q
+      && 32'(out_count_q) + 32'(win_pend_q) < OutDepth;
 
-  always_comb begin
-    ring_beat = fill_slot.beat;
-    if (!ring_last) ring_beat.keep = '1;
-    ring_beat.last = ring_last;
-    ring_beat.err  = ring_last && err_now;
+  bj_ram_tp #(
+      .DEPTH(CT_WINDOW_BEATS),
+      .WIDTH($bits(bj_beat_t))
+  ) u_window (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (take && !take_direct),
+      .waddr_i(stream_q.index[CT_WINDOW_W-1:0]),
+      .wdata_i(stream_q.beat.beat),
+      .re_i   (win_read),
+      .raddr_i(win_rd_q[CT_WINDOW_W-1:0]),
+      .rdata_o(win_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_in_q   <= '0;
+      win_rd_q   <= '0;
+      win_stop_q <= 1'b0;
+      win_pend_q <= 1'b0;
+    end else if (claim_i.valid) begin
+      win_in_q   <= '0;
+      win_rd_q   <= '0;
+      win_stop_q <= 1'b0;
+      win_pend_q <= 1'b0;
+    end else begin
+      if (take) win_in_q <= win_in_q + 1'b1;
+      if (ours && !take) win_stop_q <= 1'b1;
+      if (take_direct || win_read) win_rd_q <= win_rd_q + 1'b1;
+      win_pend_q <= win_read;
+    end
   end
 
-  // The ring goes first, so a slow frame passes wholly through it
-  assign from_row = use_row && !ring_ok;
-  assign push = track_q && !fill_end_q && (use_row || ring_ok)
+  // Window output, up to three beats from beat win_head_q on
+  assign out_push = take_direct || win_pend_q;
+  assign out_in = win_pend_q ? win_rdata : stream_q.beat.beat;
+  assign win_here = out_count_q != '0 && !fill_end_q && win_head_q == fill_q;
+  assign win_stale = out_count_q != '0 && (fill_end_q || win_head_q < fill_q);
+  assign out_pop = win_stale || (push && !from_row);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_count_q <= '0;
+      win_head_q  <= '0;
+    end else if (claim_i.valid) begin
+      out_count_q <= '0;
+      win_head_q  <= '0;
+    end else begin
+      out_count_q <= out_count_q + OutCountW'(out_push) - OutCountW'(out_pop);
+      if (out_pop) win_head_q <= win_head_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_pop) begin
+      for (int i = 0; i < OutDepth - 1; i++) out_q[i] <= out_q[i+1];
+    end
+    if (out_push) out_q[out_pop ? out_count_q - 1'b1 : out_count_q] <= out_in;
+  end
+
+  // A window beat flagged last goes once the counters show the frame done,
+  // because only then is its error known. If the record moves on first, the
+  // beat comes from its row instead.
+  assign win_ok = win_here && (!out_q[0].last || done_now);
+
+  always_comb begin
+    win_beat = out_q[0];
+    if (!out_q[0].last) win_beat.keep = '1;
+    win_beat.err = out_q[0].last && err_now;
+  end
+
+  // The window goes first, so a frame at equal speeds passes wholly through it
+  assign from_row = use_row && !win_ok;
+  assign push = track_q && !fill_end_q && (use_row || win_ok)
       && (bq_count_q != BeatCountW'(BeatDepth) || pop);
-  assign push_beat = from_row ? row_beat : ring_beat;
+  assign push_beat = from_row ? row_beat : win_beat;
   assign push_last = push_beat.last;
   assign push_err = push_beat.err || (push_last && done_now && err_now);
   assign row_pop = row_stale || (push && from_row && row_final);
@@ -523,17 +578,17 @@ module bj_tx_ct_reader
   assign end_len_o = len_q;
   assign end_stomp_o = stomp_q || sdu_over;
 
-  // A beat may also go with only the next one seen in the ring, when that one
-  // holds more than eight octets, because the body can't end before it then
+  // A beat may also go with only the next one seen in the window, when that
+  // one holds more than eight octets, because the body can't end before it
   always_comb begin
-    ring_next_octets = '0;
+    win_next_octets = '0;
     for (int i = 0; i < KEEP_W; i++) begin
-      ring_next_octets += CountOctetW'(fill_slot.beat.keep[i]);
+      win_next_octets += CountOctetW'(out_q[0].keep[i]);
     end
   end
 
-  assign next_long = bq_count_q == BeatCountW'(1) && in_ring
-      && ring_next_octets > CountOctetW'(KEEP_W / 2);
+  assign next_long = bq_count_q == BeatCountW'(1) && win_here
+      && win_next_octets > CountOctetW'(KEEP_W / 2);
   assign beat_valid_o = bq_count_q != '0 && lead_q
       && (bq_q[0].beat.last || bq_count_q >= BeatCountW'(2) || next_long);
   always_comb begin
@@ -542,7 +597,7 @@ module bj_tx_ct_reader
   end
   assign beat_first_o = bq_q[0].first;
   assign beat_peek_o = bq_count_q >= BeatCountW'(2) ? bq_q[1].beat.data[31:0]
-      : fill_slot.beat.data[31:0];
+      : out_q[0].data[31:0];
 
   // Done once the beats are out and every cell is read
   assign finish = started_q && fill_end_q && bq_count_q == '0 && issue_q == cells_total_q
@@ -557,7 +612,7 @@ module bj_tx_ct_reader
                         start_desc_i.tag, start_desc_i.qclass, start_desc_i.edit, start_desc_i.vid,
                         start_desc_i.pcp, start_desc_i.reason, start_desc_i.cut,
                         start_desc_i.ts_req, start_desc_i.ts_tag, row_in_ready,
-                        learn_count, fill_slot.addr};
+                        learn_count};
 
   `BJ_ASSERT(CtClaimIdle, claim_i.valid |-> !track_q)
   `BJ_ASSERT(CtClaimedBusy, claimed_o |-> busy_o)
@@ -574,6 +629,11 @@ module bj_tx_ct_reader
   `BJ_ASSERT(CtBeatStable, beat_valid_o && !beat_ready_i |=> !beat_valid_o || $stable(beat_o))
   `BJ_ASSERT(CtLearnInOrder, learn_pop |-> 32'(learn_q) == 32'(issue_q) + 32'(learn_count))
   `BJ_ASSERT(CtRowInOrder, from_row |-> row_head.index == fill_cell)
+  `BJ_ASSERT(CtWindowBound, win_in_q - win_rd_q <= BEAT_IDX_W'(CT_WINDOW_BEATS))
+  `BJ_ASSERT(CtWindowLast, win_ok && out_q[0].last |-> fill_q + 1'b1 == total_now)
+  `BJ_ASSERT(CtOutRoom, out_push |-> out_count_q != OutCountW'(OutDepth) || out_pop)
+  `BJ_ASSERT(CtWindowOrder,
+             win_head_q + BEAT_IDX_W'(out_count_q) + BEAT_IDX_W'(win_pend_q) == win_rd_q)
   `BJ_ASSERT(CtReadWithinFrame, rd_rsp_valid_i && rd_rsp_row_i.last |-> inflight_q == InFlightW'(1))
   `BJ_ASSERT_KNOWN(CtValidKnown, rd_valid_o)
   `BJ_ASSERT_KNOWN(CtBeatValidKnown, beat_valid_o)

@@ -38,9 +38,10 @@ module bj_tx_port
     // Frames sent and egress timestamps
     output bj_tx_stat_t    [  NUM_SIDES-1:0] tx_stat_o,
     output bj_ts_evt_t                       ts_evt_o,
-    // Cut-through claim, ingress progress and express side idle
+    // Cut-through claim, ingress progress and streams, and express side idle
     input  bj_ct_claim_t                     ct_claim_i,
     input  bj_ct_prog_t    [NUM_NET_PORTS-1:0] ct_prog_i,
+    input  bj_ct_stream_t  [NUM_NET_PORTS-1:0] ct_stream_i,
     output logic                             ct_idle_o
 );
 
@@ -190,6 +191,7 @@ module bj_tx_port
       .speed_i       (cfg_i.speed),
       .ct_claim_i    (ct_claim_i),
       .ct_prog_i     (ct_prog_i),
+      .ct_stream_i   (ct_stream_i),
       .ct_claimed_o  (ct_claimed),
       .ct_busy_o     (ct_busy),
       .head_valid_i  (head_valid_i),

@@ -64,6 +64,8 @@ module tb_rx_adapter;
   logic [NUM_SIDES-1:0] retire;
   bj_rx_stat_t [NUM_SIDES-1:0] stat;
   bj_ct_prog_t ct_prog;
+  bj_ct_replay_t ct_replay = '0;
+  bj_ct_stream_t ct_stream;
 
   bj_rx_adapter #(
       .PORT(0)
@@ -92,7 +94,9 @@ module tb_rx_adapter;
       .end_o        (end_rec),
       .retire_i     (retire),
       .stat_o       (stat),
-      .ct_prog_o    (ct_prog)
+      .ct_replay_i  (ct_replay),
+      .ct_prog_o    (ct_prog),
+      .ct_stream_o  (ct_stream)
   );
 
   // Test state
@@ -163,10 +167,26 @@ module tb_rx_adapter;
   bj_beat_t ct_beats[$];
   int ct_written;
   int ct_older_open;
-  int ct_ring_reads = 0;
+  int ct_stream_beats = 0;
+  int ct_claims = 0;
+  int ct_claims_queued = 0;
+  int ct_claims_gone = 0;
   int ct_done_err = 0;
   int ct_unsettled = 0;
   int ct_settle_lag = 0;
+
+  // Frames claimed for a replay, in order, with the beats stored so far
+  class CtRec;
+    Frame f;
+    bj_beat_t beats[$];
+    int next;
+    int claim_at;
+    bit claimed;
+  endclass
+
+  CtRec ct_rec;
+  int ct_claim_at_force = 0;
+  CtRec ct_claimed[$];
 
   function automatic void fail(input string msg);
     $fatal(1, "tb_rx_adapter cycle %0d: %s", cycle, msg);
@@ -450,16 +470,6 @@ module tb_rx_adapter;
           "tag %0d: progress beats %0d, want %0d", ct_frame.tag, ct_prog.count.beats, beats));
     check(int'(ct_prog.count.cells) == ct_written, $sformatf(
           "tag %0d: progress cells %0d, want %0d", ct_frame.tag, ct_prog.count.cells, ct_written));
-    check(beats - CT_RING_BEATS <= BEATS_PER_CELL * ct_written, $sformatf(
-          "tag %0d: beats %0d, written cells %0d: a beat is neither in the ring nor written",
-          ct_frame.tag, beats, ct_written));
-    for (int n = beats - CT_RING_BEATS < 0 ? 0 : beats - CT_RING_BEATS; n < beats; n++) begin
-      bj_ct_beat_t slot = ct_prog.ring[n%CT_RING_BEATS];
-      check(slot.beat == ct_beats[n], $sformatf("tag %0d: ring beat %0d", ct_frame.tag, n));
-      check(slot.addr == issued[0][ct_frame.head_idx+n/BEATS_PER_CELL], $sformatf(
-            "tag %0d: ring cell of beat %0d", ct_frame.tag, n));
-      ct_ring_reads++;
-    end
     if (ct_prog.count.done) begin
       check(!model_store[0] || model_cur[0] != ct_frame, $sformatf(
             "tag %0d: progress done while beats are still stored", ct_frame.tag));
@@ -470,6 +480,50 @@ module tb_rx_adapter;
       if (ct_prog.count.err) ct_done_err++;
     end
   endtask
+
+  // Stream of side 0 against the claimed frames: each from beat 0, in order,
+  // once, with the frame's final stored beat flagged last
+  task automatic check_ct_stream();
+    CtRec r;
+    bj_beat_t want;
+    int n;
+    bit final_beat;
+    if (!ct_stream.valid) return;
+    check(ct_claimed.size() != 0, "stream beat with no frame claimed");
+    if (ct_claimed.size() == 0) return;
+    r = ct_claimed[0];
+    n = int'(ct_stream.index);
+    check(ct_stream.tag == r.f.tag && n == r.next && n < r.beats.size(), $sformatf(
+          "stream tag %0d beat %0d, want tag %0d beat %0d of %0d stored", ct_stream.tag, n,
+          r.f.tag, r.next, r.beats.size()));
+    if (n >= r.beats.size()) return;
+    final_beat = n == r.beats.size() - 1 && r.f.cut;
+    want = r.beats[n];
+    want.last = want.last || final_beat;
+    want.err = want.err || final_beat;
+    check(ct_stream.beat.beat == want, $sformatf("tag %0d: stream beat %0d", r.f.tag, n));
+    check(ct_stream.beat.addr == issued[0][r.f.head_idx+n/BEATS_PER_CELL], $sformatf(
+          "tag %0d: stream cell of beat %0d", r.f.tag, n));
+    r.next++;
+    ct_stream_beats++;
+    if (ct_stream.beat.beat.last) void'(ct_claimed.pop_front());
+  endtask
+
+  // Claims of side 0's frame on show, once it has stored claim_at beats. At
+  // most three replays are outstanding, as the context queues two behind
+  // the running one. A claim at 63 beats or more finds the first beat gone.
+  always @(posedge clk) begin
+    ct_replay <= '0;
+    if (running && ct_rec != null && !ct_rec.claimed && ct_rec.beats.size() >= ct_rec.claim_at
+        && ct_claimed.size() < 3) begin
+      ct_rec.claimed = 1'b1;
+      ct_replay <= '{valid: 1'b1, tag: ct_rec.f.tag};
+      ct_claims++;
+      if (ct_claimed.size() != 0) ct_claims_queued++;
+      if (ct_rec.beats.size() < CT_RING_BEATS - 1) ct_claimed.push_back(ct_rec);
+      else ct_claims_gone++;
+    end
+  end
 
   // Clock-edge model: everything is sampled before the edge's updates
   always @(posedge clk) begin
@@ -517,7 +571,10 @@ module tb_rx_adapter;
         end
 
         // Progress record as left by the earlier cycles
-        if (s == 0) check_ct_prog();
+        if (s == 0) begin
+          check_ct_prog();
+          check_ct_stream();
+        end
 
         // Beats
         beat_taken[s] = rx_valid[s] && rx_ready[s];
@@ -529,9 +586,20 @@ module tb_rx_adapter;
             ct_frame = cur[s];
             ct_beats.delete();
             ct_written = 0;
+            ct_rec = new();
+            ct_rec.f = cur[s];
+            case ($urandom_range(0, 19))
+              0, 1, 2, 3, 4: ct_rec.claim_at = $urandom_range(49, 70);
+              5, 6, 7, 8, 9, 10, 11, 12: ct_rec.claim_at = $urandom_range(5, 48);
+              default: ct_rec.claim_at = $urandom_range(1, 4);
+            endcase
+            if (ct_claim_at_force != 0) ct_rec.claim_at = ct_claim_at_force;
+            if (ct_rec.claim_at > (cur[s].bytes.size() + KEEP_W - 1) / KEEP_W)
+              ct_rec.claim_at = (cur[s].bytes.size() + KEEP_W - 1) / KEEP_W;
           end
           if (s == 0 && (beat_idx[s] == 0 ? !cur[s].dropped : stored_before)) begin
             ct_beats.push_back(rx_beat[s]);
+            ct_rec.beats.push_back(rx_beat[s]);
           end
           if (rx_beat[s].last) begin
             if (beat_idx[s] == 1) short_end[s] = cycle;
@@ -721,7 +789,10 @@ module tb_rx_adapter;
     ct_frame = null;
     ct_beats.delete();
     ct_older_open = 0;
+    ct_rec = null;
+    ct_claimed.delete();
     repeat (5) @(posedge clk);
+    check(!ct_stream.valid, "stream beat in reset");
     #0.2;
     rst_n = 1'b1;
     repeat (10) begin
@@ -1221,6 +1292,19 @@ module tb_rx_adapter;
     idle_wait();
     $display("phase dry: %0d checks", checks);
 
+    // Long express frames claimed early and late, some after their first
+    // beat has left the ring
+    ct_claim_at_force = CT_RING_BEATS + 2;
+    for (int k = 0; k < 10; k++) tx_q[0].push_back(make_frame(1500, 1'b0, 0, 1'b0, 1'b0));
+    idle_wait();
+    ct_claim_at_force = 0;
+    for (int k = 0; k < 40; k++) tx_q[0].push_back(make_frame($urandom_range(1100, 3000), 1'b0, 0,
+                                                                1'b0, 1'b0));
+    idle_wait();
+    check(ct_claimed.size() == 0, "replay not finished at idle");
+    $display("phase replay: %0d claims, %0d too late, %0d checks", ct_claims, ct_claims_gone,
+             checks);
+
     // Every case was reached
     err_oversize_bit = stat_bit("err_oversize");
     err_trunc_bit = stat_bit("err_trunc");
@@ -1237,12 +1321,15 @@ module tb_rx_adapter;
     wait (p8_frames_done == 100);
     check(gb_sent.size() == 0 && gb_rx_cur == null, "gearbox frames left over");
 
-    // Reset in the middle of a frame on both sides: each tail is taken as a new
-    // frame and must end in error
+    // Reset in the middle of a frame on both sides, with a replay running on
+    // side 0: each tail is taken as a new frame and must end in error
+    ct_claim_at_force = 10;
     for (int s = 0; s < NUM_SIDES; s++) tx_q[s].push_back(make_frame(1518, 1'b0, 0, 1'b0, 1'b0));
     while (cur[0] == null || cur[1] == null || beat_idx[0] < 30 || beat_idx[1] < 30) begin
       @(posedge clk);
     end
+    check(ct_claimed.size() != 0, "no replay running at the reset");
+    ct_claim_at_force = 0;
     reset_mid_frame();
     tx_q[0].push_back(make_frame(200, 1'b1, 4, 1'b0, 1'b0));
     idle_wait();
@@ -1253,9 +1340,12 @@ module tb_rx_adapter;
 
     $display("FIGURE tb_rx_adapter: ready-low cycles side 0 %0d, side 1 %0d", stall_cycles[0],
              stall_cycles[1]);
-    check(ct_ring_reads > 100000 && ct_done_err > 20, $sformatf(
-          "progress record barely exercised: %0d ring beats checked, %0d stomped ends",
-          ct_ring_reads, ct_done_err));
+    check(ct_stream_beats > 5000 && ct_done_err > 20 && ct_claims_queued > 20
+          && ct_claims_gone > 5, $sformatf(
+          "cut-through barely exercised: %0d stream beats, %0d stomped ends, %0d claims queued, %0d claims too late",
+          ct_stream_beats, ct_done_err, ct_claims_queued, ct_claims_gone));
+    $display("FIGURE tb_rx_adapter: %0d claims, %0d stream beats checked", ct_claims,
+             ct_stream_beats);
     check(n_cast[CAST_UNICAST] != 0 && n_cast[CAST_MULTICAST] != 0 && n_cast[CAST_BROADCAST] != 0,
           "not every destination kind seen");
     $display("PASS tb_rx_adapter: %0d checks", checks);

@@ -1,3 +1,4 @@
 -f rtl/common/bj_common.f
 -f rtl/tx/bj_tx.f
+rtl/rx/bj_rx_ct_ring.sv
 dv/unit/tx/tb_tx_ct.sv

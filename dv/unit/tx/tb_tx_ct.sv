@@ -1,5 +1,6 @@
 // Unit test of the cut-through transmit side of a network port, with a model of
-// one express receive context, the claim, the queue and the banks
+// one express receive context (its counters modelled, its ring and stream the
+// real bj_rx_ct_ring), the claim, the queue and the banks
 
 `timescale 1ns / 1ps
 
@@ -65,6 +66,8 @@ module tb_tx_ct
   bj_ts_evt_t ts_evt;
   bj_ct_claim_t ct_claim;
   bj_ct_prog_t [NUM_NET_PORTS-1:0] ct_prog;
+  bj_ct_stream_t [NUM_NET_PORTS-1:0] ct_stream;
+  bj_ct_stream_t in_stream;
   logic ct_idle;
 
   bj_time_t tb_time = '0;
@@ -93,7 +96,11 @@ module tb_tx_ct
   int stall_quiet = 0;
   int done_delay = 0;
   int done_at = -1;
-  bj_ct_beat_t [CT_RING_BEATS-1:0] ring;
+  logic ring_start;
+  logic [TAG_W-1:0] ring_tag;
+  logic ring_valid;
+  bj_ct_beat_t ring_beat;
+  bj_ct_replay_t ring_replay;
   int wr_cell[$];
   int wr_frame[$];
   int wr_due[$];
@@ -118,7 +125,10 @@ module tb_tx_ct
   int underruns = 0;
   int check_underrun = 1;
   int row_beats = 0;
-  int ring_beats = 0;
+  int stream_beats = 0;
+  int tag_frame[int];
+  int win_beats = 0;
+  int win_stops = 0;
 
   // Results
   int cycle = 0;
@@ -161,8 +171,25 @@ module tb_tx_ct
       .ts_evt_o        (ts_evt),
       .ct_claim_i      (ct_claim),
       .ct_prog_i       (ct_prog),
+      .ct_stream_i     (ct_stream),
       .ct_idle_o       (ct_idle)
   );
+
+  bj_rx_ct_ring u_ring (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .start_i    (ring_start),
+      .start_tag_i(ring_tag),
+      .beat_i     (ring_valid),
+      .beat_data_i(ring_beat),
+      .replay_i   (ring_replay),
+      .stream_o   (in_stream)
+  );
+
+  always_comb begin
+    ct_stream = '0;
+    ct_stream[InPort] = in_stream;
+  end
 
   always #1.5625 clk = !clk;
 
@@ -297,6 +324,8 @@ module tb_tx_ct
   // a random wait, and the progress record
   task automatic ingress_step();
     frame_c f;
+    ring_start = 1'b0;
+    ring_valid = 1'b0;
     if (cur < 0 && in_list.size() > 0) begin
       if (gap_left > 0) begin
         gap_left--;
@@ -305,6 +334,7 @@ module tb_tx_ct
         gap_left = in_gap.pop_front();
         shown = cur;
         frames[cur].tag = TAG_W'(next_tag++);
+        tag_frame[int'(frames[cur].tag)] = cur;
         frames[cur].beats = 0;
         in_acc = 128.0;
         done_at = -1;
@@ -333,8 +363,11 @@ module tb_tx_ct
           end
           b.last = (n + 1) * KEEP_W >= f.len;
           b.err = 1'b0;
-          ring[n%CT_RING_BEATS].beat = b;
-          ring[n%CT_RING_BEATS].addr = f.cells[n/BEATS_PER_CELL];
+          ring_valid = 1'b1;
+          ring_start = n == 0;
+          ring_tag = f.tag;
+          ring_beat.beat = b;
+          ring_beat.addr = f.cells[n/BEATS_PER_CELL];
           f.beats++;
           if (n == 0) f.first_in = cycle;
           if (f.beats == lead_beats() || b.last) begin
@@ -388,13 +421,13 @@ module tb_tx_ct
       ct_prog[InPort].count.done = cur != shown && done_at >= 0 && cycle >= done_at;
       ct_prog[InPort].count.err = ct_prog[InPort].count.done && f.err;
       ct_prog[InPort].count.settled = settled;
-      ct_prog[InPort].ring = ring;
     end
   endtask
 
   // Claims, when the side is idle, and the queue of class f.cls
   task automatic claim_step();
     ct_claim = '0;
+    ring_replay = '0;
     if (claim_due.size() > 0 && claim_due[0] <= cycle) begin
       if (!ct_idle || queue.size() > 0) begin
         claims_waited++;
@@ -406,6 +439,8 @@ module tb_tx_ct
         ct_claim.ingress = PORT_W'(InPort);
         ct_claim.tag = f.tag;
         ct_claim.max_sdu = f.max_sdu;
+        ring_replay.valid = 1'b1;
+        ring_replay.tag = f.tag;
         f.claim_cycle = cycle;
         queue.push_back(f.id);
         queue_visible.push_back(cycle + 3);
@@ -458,6 +493,39 @@ module tb_tx_ct
     tx_ready[SIDE_EXP] = out_acc >= 128.0;
   end
 
+  // Every stream beat is the beat of its frame that its index names, and a
+  // frame's stream starts at beat 0 and has no gap
+  int stream_next[int];
+
+  always @(posedge clk) begin
+    if (rst_n && in_stream.valid) begin
+      frame_c f;
+      int n;
+      int id;
+      if (!tag_frame.exists(int'(in_stream.tag)))
+        $fatal(1, "stream beat with unknown tag %0d", in_stream.tag);
+      id = tag_frame[int'(in_stream.tag)];
+      f = frames[id];
+      n = int'(in_stream.index);
+      if (!stream_next.exists(id)) stream_next[id] = 0;
+      if (n != stream_next[id] || n >= f.beats)
+        $fatal(1, "frame %0d: stream beat %0d, want %0d (%0d received)", id, n, stream_next[id],
+               f.beats);
+      stream_next[id] = n + 1;
+      for (int i = 0; i < KEEP_W; i++) begin
+        if (n * KEEP_W + i < f.len && (!in_stream.beat.beat.keep[i] ||
+            in_stream.beat.beat.data[i*8+:8] != f.received[n*KEEP_W+i]))
+          $fatal(1, "frame %0d: stream beat %0d octet %0d wrong", id, n, i);
+      end
+      if (in_stream.beat.beat.last != ((n + 1) * KEEP_W >= f.len) ||
+          in_stream.beat.addr != f.cells[n/BEATS_PER_CELL])
+        $fatal(1, "frame %0d: stream beat %0d has last %0b, cell %0d", id, n,
+               in_stream.beat.beat.last, in_stream.beat.addr);
+      stream_beats++;
+      checks++;
+    end
+  end
+
   // Handshakes, sampled at the clock edge
   always @(posedge clk) begin
     cycle++;
@@ -495,9 +563,12 @@ module tb_tx_ct
       end
 
       if (dut.u_adapter.g_ct.u_ct_reader.push) begin
-        if (!dut.u_adapter.g_ct.u_ct_reader.in_ring) row_beats++;
-        else ring_beats++;
+        if (dut.u_adapter.g_ct.u_ct_reader.from_row) row_beats++;
+        else win_beats++;
       end
+      if (dut.u_adapter.g_ct.u_ct_reader.ours && !dut.u_adapter.g_ct.u_ct_reader.take
+          && !dut.u_adapter.g_ct.u_ct_reader.win_stop_q)
+        win_stops++;
 
       if (in_frame_out && tx_ready[SIDE_EXP] && !tx_valid[SIDE_EXP]) begin
         underruns++;
@@ -627,6 +698,11 @@ module tb_tx_ct
     for (int c = 0; c < NUM_CLASSES; c++) gate.ttc[c] = TTC_NEVER;
     ct_claim = '0;
     ct_prog = '0;
+    ring_start = 1'b0;
+    ring_tag = '0;
+    ring_valid = 1'b0;
+    ring_beat = '0;
+    ring_replay = '0;
     head_valid = '0;
     head_desc = '0;
     rd_ready = '0;
@@ -634,7 +710,6 @@ module tb_tx_ct
     rd_rsp_row = '0;
     tx_ready = '0;
     pipe_valid = '0;
-    ring = '0;
     for (int c = 0; c < NUM_CELLS; c++) begin
       owner[c] = -1;
       written_at[c] = -1;
@@ -658,17 +733,55 @@ module tb_tx_ct
     rd_ready_pct = 100;
     wr_wait_max = 10;
 
-    // 1 Gb/s frames pass wholly through the ring, and their cells are still freed
+    // Frames at equal speeds pass wholly through the window, and their cells
+    // are still read once each, so freed
+    begin
+      bj_speed_e speeds[$] = '{SPEED_1G, SPEED_25G};
+      foreach (speeds[s]) begin
+        int ids[$];
+        ids = {};
+        set_speeds(speeds[s], speeds[s]);
+        for (int i = 0; i < 6; i++) ids.push_back(make_frame(64 + 37 * i, 1'b1, EDIT_KEEP, 0, 0));
+        ids.push_back(make_frame(1518, 1'b1, EDIT_KEEP, 0, 0));
+        ids.push_back(make_frame(9216, 1'b1, EDIT_KEEP, 0, 0));
+        row_beats = 0;
+        win_beats = 0;
+        win_stops = 0;
+        run(ids, 300, $sformatf("window only at speed %0d", speeds[s]));
+        if (row_beats != 0 || win_beats == 0 || win_stops != 0)
+          $fatal(1, "equal speeds: %0d beats from rows, %0d from the window, %0d stops",
+                 row_beats, win_beats, win_stops);
+      end
+    end
+
+    // A slower egress fills the window, and the rest of a long frame comes
+    // from the banks
     begin
       int ids[$];
-      set_speeds(SPEED_1G, SPEED_1G);
-      for (int i = 0; i < 6; i++) ids.push_back(make_frame(64 + 37 * i, 1'b1, EDIT_KEEP, 0, 0));
+      set_speeds(SPEED_25G, SPEED_1G);
+      ids.push_back(make_frame(1518, 1'b1, EDIT_KEEP, 0, 0));
+      ids.push_back(make_frame(3000, 1'b1, EDIT_PUSH, 0, 1));
       row_beats = 0;
-      ring_beats = 0;
-      run(ids, 300, "ring only at 1 Gb/s");
-      if (row_beats != 0 || ring_beats == 0)
-        $fatal(1, "1 Gb/s frames had %0d beats only in rows and %0d in the ring", row_beats,
-               ring_beats);
+      win_beats = 0;
+      win_stops = 0;
+      run(ids, 5000, "window full at 25 to 1 Gb/s");
+      if (row_beats == 0 || win_beats < CT_WINDOW_BEATS || win_stops != 2)
+        $fatal(1, "25 to 1 Gb/s: %0d beats from rows, %0d from the window, %0d stops",
+               row_beats, win_beats, win_stops);
+    end
+
+    // Late claims at 25 Gb/s, up to 48 beats after the first: the replay starts
+    // far behind the ingress and catches up
+    begin
+      int ids[$];
+      set_speeds(SPEED_25G, SPEED_25G);
+      for (int i = 0; i < 4; i++)
+        ids.push_back(make_frame(2000, 1'b1, EDIT_KEEP, 0, 0, 20 + 18 * i));
+      row_beats = 0;
+      win_beats = 0;
+      run(ids, 40, "late claims at 25 Gb/s");
+      if (row_beats != 0)
+        $fatal(1, "late claims: %0d beats from rows, want all from the window", row_beats);
     end
 
     // A long run at 25 Gb/s, the reader on the banks
@@ -678,10 +791,10 @@ module tb_tx_ct
       for (int i = 0; i < 12; i++)
         ids.push_back(make_frame($urandom_range(64, 9216), 1'b1, EDIT_KEEP, 0, 0));
       row_beats = 0;
-      ring_beats = 0;
+      win_beats = 0;
       run(ids, 30, "long frames at 25 Gb/s");
-      $display("%s: 25 Gb/s beats only in rows %0d, in the ring %0d", TbName, row_beats,
-               ring_beats);
+      $display("%s: 25 Gb/s beats from rows %0d, from the window %0d", TbName, row_beats,
+               win_beats);
     end
 
     // Runts, FCS errors after the start, receive errors and an oversize SDU

@@ -191,11 +191,13 @@ module tb_tx_port
   // No cut-through here, see tb_tx_ct
   bj_ct_claim_t ct_claim;
   bj_ct_prog_t [NUM_NET_PORTS-1:0] ct_prog;
+  bj_ct_stream_t [NUM_NET_PORTS-1:0] ct_stream;
   logic ct_idle;
 
   always_comb begin
     ct_claim = '0;
     for (int i = 0; i < NUM_NET_PORTS; i++) ct_prog[i] = '0;
+    ct_stream = '0;
   end
 
   bj_tx_port #(
@@ -228,6 +230,7 @@ module tb_tx_port
       .ts_evt_o        (ts_evt),
       .ct_claim_i      (ct_claim),
       .ct_prog_i       (ct_prog),
+      .ct_stream_i     (ct_stream),
       .ct_idle_o       (ct_idle)
   );
 
