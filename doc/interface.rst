@@ -1030,9 +1030,10 @@ A frame that arrives on the express context of a network port can be sent
 before it has been received in full. Commit decides this when the frame's
 forwarding result arrives, enqueues every copy with length zero right away,
 and claims the express side of every egress port it uses. The transmit side
-then reads the frame while it is still being written, taking recent beats from
-a small ring in the receive context and older ones from the banks. Every
-other frame is stored and forwarded as before.
+then reads the frame while it is still being written, taking its beats from a
+stream that the receive context replays for the claim, and from the banks
+where the stream can't serve. Every other frame is stored and forwarded as
+before.
 
 Decision
 ~~~~~~~~
@@ -1163,13 +1164,12 @@ has no frame in flight or staged, all the queues of its express classes are
 empty, and the cut-through reader is free, which it is once the last cell of
 its frame has been read. It is registered on the transmit side.
 
-Progress record and ring
-~~~~~~~~~~~~~~~~~~~~~~~~
+Progress record, ring and stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The express context of each network port drives a progress record
-(``bj_ct_prog_t``) in every cycle, for the last frame it started to store.
-The record is ``count`` (``bj_ct_count_t``, every field below but ``ring``)
-followed by ``ring``:
+(``bj_ct_prog_t``, whose one field ``count`` is a ``bj_ct_count_t``) in every
+cycle, for the last frame it started to store:
 
 .. list-table::
    :header-rows: 1
@@ -1193,22 +1193,16 @@ followed by ``ring``:
    * - ``settled``
      - Every cell of every frame before the shown one has been written
        (of every frame, while ``active`` is clear)
-   * - ``ring``
-     - The last ``CT_RING_BEATS`` (64) beats, each with the cell it is
-       written to
 
-Beat ``n`` of the frame (from 0) sits in ring slot ``n mod CT_RING_BEATS``
-while ``beats - CT_RING_BEATS <= n < beats``. Cell ``k`` holds beats ``4k``
-to ``4k + 3``. The record is registered, so a beat accepted in cycle ``u``
-shows in ``beats`` and the ring in cycle ``u + 1``, and a cell write granted
-in cycle ``u`` shows in ``cells`` (or in ``settled``, for an earlier frame)
-in cycle ``u + 1``. A read of a cell requested from that cycle on is ordered
-after its write. A context holds at most two closed cells that are not
-written, so every beat of the shown frame is at all times in the ring or in
-a cell counted in ``cells``. A frame dropped at its first beat leaves the
-record alone. The next frame can start while the last cell of the frame
-before still waits for its write, and a reader of that earlier frame then
-waits for ``settled``.
+Cell ``k`` holds beats ``4k`` to ``4k + 3``. The record is registered, so a
+beat accepted in cycle ``u`` shows in ``beats`` in cycle ``u + 1``, and a cell
+write granted in cycle ``u`` shows in ``cells`` (or in ``settled``, for an
+earlier frame) in cycle ``u + 1``. A read of a cell requested from that cycle
+on is ordered after its write. A context holds at most two closed cells that
+are not written. A frame dropped at its first beat leaves the record alone.
+The next frame can start while the last cell of the frame before still waits
+for its write, and a reader of that earlier frame then waits for
+``settled``.
 
 ``done`` is set once the frame's error outcome is known. For a frame that
 ends normally this is two cycles after its last beat, when the FCS check is
@@ -1216,20 +1210,96 @@ done, so ``done`` shows three cycles after the last beat's handshake, with
 ``err`` set for ``tuser``, a runt or an FCS error. A frame cut short as
 oversize or because the buffer ran out shows ``done`` and ``err`` in the
 cycle after the cut. With ``done`` set, the frame's last beat is beat
-``beats - 1``, whether or not that beat has ``last`` set in the ring. A runt
-that cut through ends at its head cell, which is always written flagged last
-and in error. The next frame of the context starts in a cell of its own.
+``beats - 1``. A runt that cut through ends at its head cell, which is always
+written flagged last and in error. The next frame of the context starts in a
+cell of its own.
+
+Besides the record, every beat the context stores goes into its ring, a RAM
+of ``CT_RING_BEATS`` (64) beats filled in the order of storing, across frame
+boundaries, each beat with the cell it is written to. Nothing outside the
+context reads the ring. Readers get the beats from the context's cut-through
+stream (``bj_ct_stream_t``), which the context drives in every cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``valid``
+     - A beat is carried in this cycle
+   * - ``tag``
+     - Tag of the claimed frame the beat belongs to
+   * - ``index``
+     - Beat number within the frame, from 0
+   * - ``beat.beat``
+     - The beat as received. ``last`` is set on the frame's final stored
+       beat, which for a frame cut short is the beat that closes its last
+       cell. ``err`` is the beat's ``tuser``, or set on the closing beat of a
+       frame cut short
+   * - ``beat.addr``
+     - The cell the beat is written to
+
+The stream has no ready. The FCS outcome is not in the stream, because it is
+known only after the last beat, and a reader takes it from ``done`` and
+``err`` in the record.
+
+Replay
+^^^^^^
+
+A claim names its ingress port (``ct_claim[e].ingress``), and the context of
+ingress ``i`` sees a replay request in every cycle in which any
+``ct_claim[e]`` pulses with ``ingress`` = ``i``. All copies of a frame are
+claimed in the same cycle, so one replay serves every reader of the frame.
+A request in cycle ``c`` starts a replay when its tag is the ``tag`` of the
+frame the context shows at that time and at most 62 beats of that frame have
+been stored by the end of cycle ``c - 1``. The stream then carries:
+
+* beat 0 in cycle ``c + 2``,
+* beat ``n + 1`` one cycle after beat ``n`` or one cycle after its own
+  handshake at the ingress, whichever is later.
+
+So the replay sends one beat per cycle until it has caught up with the
+ingress, and from then on each beat one cycle after it is accepted. It ends
+with the beat flagged ``last``, and every beat of the frame is carried
+exactly once, in order. For example, a frame claimed with 20 beats stored at
+25 Gb/s (a beat every 1.64 cycles) is carried at one beat per cycle and
+catches up after about 33 cycles.
+
+A request that comes while an earlier frame of the context is still being
+replayed waits, and its replay starts with beat 0 in the cycle after the
+earlier frame's last beat is carried, so frames replay in the order they were
+stored. Up to two requests wait. A request that finds two waiting, one whose
+tag is not the shown frame's (the frame has ended and the next has started),
+and one that finds 63 or more beats stored, starts no replay. The claimed
+readers then take every beat of that frame from the banks. A reset clears the
+replay and the waiting requests, and the stream carries nothing until the
+next claim.
+
+Commit refuses to cut a frame through when ``beats`` of its record exceeds
+``CT_CLAIM_MAX_BEATS`` (48) at the decision, and a claim follows the decision
+by one or two cycles. The context stores at most one beat per cycle, and the
+record is one cycle behind, so at most 48 + 3 = 51 beats are stored when a
+claim arrives. A claimed frame therefore always starts its replay with beat 0
+still in the ring. From then on the replay falls no further behind the
+ingress, because it sends one beat per cycle while it is behind and the
+ingress stores at most one, so no beat is overwritten before it is carried.
+A frame that waits behind another replay lies later in the ring than the
+replay's position, so the same holds for it.
 
 Freeing
 ~~~~~~~
 
-Every cell a cut-through copy finishes, whether its beats came from the ring
-or from the banks, gets the normal read request to the buffer manager, with
-the copy's ``fanout``. It is issued only once the cell shows in ``cells`` of
-the record, or the frame is wholly written. The read count update then comes
-after the cell's write, so a cell sent wholly from the ring is freed when its
-last copy has finished it. The transmit side reads up to the cell flagged
-last.
+Every cell of a cut-through copy is released exactly once, after the
+progress counters show it written. The reader issues one read request for
+every cell of the frame, in order and up to the cell flagged last, through
+the express read stream of its port with the copy's ``fanout`` (see
+"Reading from the banks" below for when each is issued). The read both
+returns the row and counts the copy in the cell's read count. Where the
+cell's beats have already gone out of the reader's window, the row is
+dropped, and the read served only as the release. Since the count update
+comes after the cell's write, the cell is freed when its last copy has read
+it, whichever way its beats were sent. A runt ends at its head cell, which
+is the only cell it wrote, so it releases that one cell.
 
 The frame's end record still goes through commit in order with the other
 frames of its context. For a cut-through frame commit enqueues nothing at
@@ -1316,21 +1386,49 @@ Transmit side
 A cut-through copy reaches a network port as a claim (``ct_claim_i``) and,
 a few cycles later, as an express descriptor with ``desc.cut`` set,
 ``desc.len`` 0 and ``desc.cells`` 0. From the claim on, the port's cut-through
-reader follows the progress record of the ingress context named by the claim,
-``ct_prog_i[claim.ingress]``, and the descriptor's ``port_of(desc.stream)``
+reader follows the progress record and the stream of the ingress context
+named by the claim (``ct_prog_i[claim.ingress]`` and
+``ct_stream_i[claim.ingress]``), and the descriptor's ``port_of(desc.stream)``
 and ``desc.tag`` must name the same frame. The reader takes the frame's beats
 in order, each beat ``n`` from one of two places:
 
-* the ingress ring, while ``beats - CT_RING_BEATS <= n < beats`` and the record
-  still shows the frame (``active`` set and ``tag`` equal to the claim's),
+* its own window, which keeps the beats of the claimed frame that the stream
+  carries (see "Window" below),
 * the cell that holds it (cell ``n / 4``), once that cell is written and its
   row has been read back from the banks.
 
-Either source gives the same octets, so a frame can change source at any beat.
-When neither has beat ``n`` the reader waits. A beat is passed on only when
-it is known whether it is the frame's last, which is when the next beat is
-there, when the record shows ``done`` for the frame, or when the beat ends a
-row flagged ``last``.
+Either source gives the same octets, so a frame can change source at any
+beat, and the window goes first. When neither has beat ``n`` the reader
+waits. A beat from the window that is flagged ``last`` is passed on once the
+record shows ``done`` for the frame, because only then is its error known. If
+the record moves on to the context's next frame first, that beat is taken
+from its row, whose ``err`` is final.
+
+Window
+^^^^^^
+
+Each reader has a window RAM of ``CT_WINDOW_BEATS`` (64) beats. The stream of
+the claimed ingress passes through one 8-to-1 multiplexer into a register, so
+a stream beat of cycle ``v`` reaches the window in cycle ``v + 1``. The window
+takes the beats whose ``tag`` is the claim's, in order from beat 0, while it
+holds fewer than 64 beats not yet read out of it. While the window is empty a
+beat skips the RAM and passes straight on, so at equal speeds the first beats
+lose no cycle to it. The first beat that the window can't take (the window is
+full, or a beat is missing) stops the window for the rest of the frame. That
+beat and every later one come from the banks, while the beats already in the
+window are sent as usual.
+
+At equal speeds the reader sends as fast as the ingress stores, so a frame
+passes wholly through the window and its rows are read only to release the
+cells. A slower egress fills the window during a long frame and then falls
+back to the banks. For example, a 1,518-octet frame from 25 Gb/s to 1 Gb/s
+takes roughly its first 70 beats from the window and the rest from rows. The reader
+reaches the first beat from the banks only after sending the 64 beats before
+it, which takes at least 262 cycles at 10 Gb/s egress, so that cell has long
+been written and can be read in time.
+
+A claim that the context doesn't replay (see "Replay") sends nothing into
+the window, and the whole frame comes from the banks.
 
 Claim and start
 ^^^^^^^^^^^^^^^
@@ -1378,21 +1476,23 @@ context has taken the eight beats of two cells, and by then a 1 Gb/s reader
 has sent at most one of them. After a pause the MAC's receive FIFO delivers one beat
 per cycle, so the ingress regains its lead faster than the reader spends it.
 
-The first beat also waits until a few beats are at hand, in the ring or in
-rows already read back: 8, 4, 2 and 1 beats at 25, 10, 2.5 and 1 Gb/s egress,
-or the rest of the frame. This only delays a frame whose first beats must
-come from the banks, which gives its reads a head start over the wire.
+The first beat also waits until a few beats are at hand, in the window or in
+rows already read back: 8, 4, 2 and 1 beats at 25, 10, 2.5 and 1 Gb/s
+egress, or the rest of the frame. This only delays a frame whose first beats
+must come from the banks, which gives its reads a head start over the wire.
 
 With the beats at hand, the first beat is offered about 7 cycles after the
 copy reaches the head of its queue: the pop, the selection in the next
 cycle, and 4 cycles through the editor. A cut-through entry does not wait for
 the length-aware check of its own length, because it always counts 9,216
-octets, which is checked continuously for every class. The latency from the
-first beat in to the first beat out is therefore the decision delay plus
-about 8 cycles, or the lead where that is longer. The
-unit testbench, which claims 12 cycles after the second beat and shows the
-copy at its queue head 3 cycles after the claim, measures these worst
-figures with other frames of the context before and after:
+octets, which is checked continuously for every class. Beat 0 of the replay
+reaches the reader 3 cycles after the claim, before the copy is selected, so
+the stream adds no latency. The latency from the first beat in to the first
+beat out is therefore the decision delay plus about 8 cycles, or the lead
+where that is longer. The unit testbench, which claims 12 cycles after the
+second beat and shows the copy at its queue head 3 cycles after the claim,
+measures these worst figures with other frames of the context before and
+after:
 
 .. list-table::
    :header-rows: 1
@@ -1400,16 +1500,18 @@ figures with other frames of the context before and after:
    * - Ingress to egress
      - First beat in to first beat out
    * - 25 to 25 Gb/s
-     - 44 cycles
+     - 49 cycles
    * - 10 to 10 Gb/s
-     - 43 cycles
+     - 47 cycles
    * - 2.5 to 2.5 Gb/s
      - 39 cycles
    * - 1 to 1 Gb/s
      - 62 cycles
 
 At 1 Gb/s the second beat alone comes 41 cycles after the first, so the
-figure is the decision delay and the transmit share above.
+figure is the decision delay and the transmit share above. At 25 and 10 Gb/s
+it is the lead (27 beats take 44 cycles to arrive at 25 Gb/s) and the
+transmit share after it.
 
 Reading from the banks
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -1417,30 +1519,20 @@ Reading from the banks
 The reader issues a read of every cell of the frame, in order, through the
 express read stream of its port, with ``rd_req.fanout``, ``stream`` and
 ``aclass`` from the descriptor as for a stored copy. Cell 0 is
-``desc.head``. The address of each later cell is taken from the ring (the
-``addr`` of a beat of that cell) or from ``next1`` of the row before it. A
-read of cell ``c`` is issued only when its write has completed:
+``desc.head``. The address of each later cell ``k`` is taken from the stream
+(``beat.addr`` of beat ``4k``) or from ``next1`` of row ``k - 1``. A read of
+cell ``c`` is issued only when its write has completed:
 
 * while the record shows the frame, once ``cells > c``,
 * after the record has moved on to a later frame or shows none, once
   ``settled`` is set, and only for cells that belong to the frame (cell 0,
   and a cell whose predecessor's row was not flagged ``last``).
 
-Every read both returns the row and counts the copy in the cell's read count,
-so the cell is freed when the last copy has read it, whether its beats were
-sent from the ring or from that row. A row that comes back for beats already
-sent from the ring is dropped. The reader keeps at most four rows that are
-read but not yet sent, which is 65 cycles of a 10 Gb/s egress and covers the
-35-cycle read wait with a read in flight.
-
-The ring depth follows from the bank bounds. A beat that has left the ring is
-only readable once its cell is written (up to 47 cycles of write wait and 2 of
-check after the cell's fourth beat) and read (up to 35 cycles of wait and
-``RD_LAT``), so up to 87 cycles after the cell's last beat arrived. The ring
-must therefore hold ``87 / r_in + 3`` beats for a reader that trails by more
-than the ring, which is 57 beats at 25 Gb/s ingress, 25 at 10 Gb/s and 9 at
-2.5 Gb/s, all within the 64 beats of ``CT_RING_BEATS``. A reader that trails
-by fewer beats than the ring always finds its beats there.
+Every read both returns the row and counts the copy in the cell's read count
+(see "Freeing"). A row that comes back for beats already sent from the window
+is dropped. The reader keeps at most four rows that are read but not yet
+sent, which is 65 cycles of a 10 Gb/s egress and covers the 35-cycle read
+wait with a read in flight.
 
 The record must keep ``active`` and ``tag`` for a frame from its first beat
 until the first beat of the context's next frame, with ``beats`` counting only
