@@ -56,22 +56,39 @@ offered once the check is done, so its row carries the final ``err`` flag. The
 end record and the error statistic follow one cycle after the grant of the
 frame's last cell, which also means every earlier cell write was granted.
 
-Cut-through progress
---------------------
+Cut-through progress and stream
+-------------------------------
 
 The express context of a network port also drives ``ct_prog_o``
 (``bj_ct_prog_t``) from ``bj_rx_ct_prog``, for the last frame it started to
 store. Its counters and flags form ``count`` (``bj_ct_count_t``), which the
-transmit side's reader registers as a whole. Every stored beat goes into a ring of ``CT_RING_BEATS`` (64) beats at
-slot ``n mod 64``, with the cell it is written to. ``cells`` counts the
-frame's write grants, and ``done`` and ``err`` follow the FCS check, or the
-cut for an oversize or truncated frame. ``settled`` is computed against the
-tag shown in the next cycle from the two cell buffers: it is low while a
-buffer holds a closed cell of an earlier frame that is not granted in this
-cycle. Because only two closed cells can wait, every beat of the shown frame
-is in the ring or in a written cell. The record costs nothing in the beat
-path and never holds ``tready`` low. The other contexts drive a zero record.
-See "Cut-through" in ``doc/interface.rst`` for the fields.
+transmit side's reader registers as a whole. ``cells`` counts the frame's
+write grants, and ``done`` and ``err`` follow the FCS check, or the cut for
+an oversize or truncated frame. ``settled`` is computed against the tag shown
+in the next cycle from the two cell buffers: it is low while a buffer holds a
+closed cell of an earlier frame that is not granted in this cycle.
+
+``bj_rx_ct_ring`` keeps the last 64 stored beats, each with its cell, in a
+1R1W RAM (``bj_ram_tp``, 64 x 160 bits) written at a free-running pointer, so
+frames follow each other in the ring without gaps. We flag the frame's final
+stored beat ``last`` as it is written, which for a cut frame is the beat that
+closes its last cell, because the replay must know where a frame ends without
+waiting for ``done``. A 64-bit flop vector beside the RAM holds the same flag
+per slot so the replay sees it when it issues the read.
+
+A replay request (``ct_replay_i``, from the top level's OR of the claims that
+name this port) is accepted when its tag is the shown frame's and that frame
+has not yet stored 63 beats. An idle replay starts in the next cycle from the
+frame's first slot, and a busy one queues the request (two entries) and
+starts it in the cycle after it issues the current frame's last beat. Each
+cycle the replay reads one slot while it is behind the write pointer, and
+once it has caught up it takes the beat being written instead, so a beat
+leaves one cycle after its handshake. The RAM output and the bypass register
+feed ``ct_stream_o`` through one 2-to-1 multiplexer, with ``valid``, ``tag``
+and ``index`` from flops. The replay never holds ``tready`` low, and the
+preemptable contexts drive a zero record and stream.
+
+See "Cut-through" in ``doc/interface.rst`` for the fields and the timing.
 
 End record
 ----------
@@ -232,7 +249,13 @@ model of the rules above. It covers frames of 17 to 300 octets, 1,518, 9,216,
 drop cause, two truncations, a suspended preemptable frame with express
 frames passing, the length and destination kind of every frame statistic
 (a quarter of the frames are broadcast), and a reset in the middle of a frame on both sides, whose
-tails must come out as FCS errors. With ideal sinks and frames of three beats
+tails must come out as FCS errors. On side 0 it also checks the progress
+record in every cycle, and claims frames at random points from the first beat
+to 70 beats in, at most three outstanding. Every stream beat must be the next
+beat of the oldest claimed frame, with its octets, ``last``, ``err`` and
+cell, each claimed frame must be carried whole, and a claim at 63 beats or
+more must carry nothing. The reset in the middle of a frame comes while a
+replay runs, and the stream must be idle during the reset. With ideal sinks and frames of three beats
 or more it requires ``tready`` high on every cycle. The gearbox is checked on
 its own with frames of 1 to 80 octets, and a second gearbox feeds a port 8
 adapter to check the sideband, the directed class and the stream numbers in

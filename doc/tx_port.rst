@@ -407,43 +407,49 @@ Cut-through
 
 On a network port the express side also has a cut-through reader
 (``bj_tx_ct_reader``). It takes the claim from commit, and from then on
-registers the counters of the claimed ingress context's progress record once
-per cycle (an 8:1 choice of ``ct_prog_i`` by the claim's ingress port). Of the
-64-beat ring it registers only what it can read next: the slots of the next
-beat to fill and the one after it, and the ``addr`` of the next cell to learn
-and the one after it. In the following cycle it picks one of each pair by
-whether its position moved, which keeps the push decision out of the ring
-select and holds the reader at about 350 flops of ring data instead of the
-whole ring. The claimed
+registers once per cycle the counters of the claimed ingress context's
+progress record and that context's stream (one 8:1 choice each, of
+``ct_prog_i`` and ``ct_stream_i``, by the claim's ingress port). The claimed
 frame's descriptor has ``cut`` set and stages nothing, so its entry is staged
 as soon as it is popped. While the claim is outstanding, ``bj_tx_port`` hides
 every express class whose front entry is not a cut-through descriptor from the
 selection, so no stored express frame can start on the claimed side.
 
+Stream beats of the claimed tag go into the reader's window, a 64 x 146-bit
+``bj_ram_tp`` used as a FIFO in beat order, with a three-beat output buffer
+behind it. While the RAM holds nothing and no read of it is in flight, a beat
+goes straight into the output buffer. The window takes beat ``n`` only when
+it has taken beats 0 to ``n - 1``, and the first beat it has to refuse (RAM
+full) stops it for the rest of the frame, so the window never has holes. As
+the window only ever holds a run of consecutive beats, the reader needs no
+per-beat valid flags, and a beat at the output head that is older than the
+next beat to send (sent from a row meanwhile) is simply dropped.
+
 When the claimed frame is selected, the fetcher stays idle and the editor takes
 its raw beats from the reader instead. The reader fills a four-beat queue in
-beat order, one beat per cycle, from the ring when the beat is still there
-and from the head of its four-row FIFO otherwise. The ring goes first, so a
-slow frame never needs a bank row. A beat from the ring is only taken once
-the next beat is in the ring or the record shows ``done``, and a beat leaves
-the queue only with the next one behind it or as the last. The editor
-therefore learns the frame's length, and whether it is stomped, no later than
-with the raw beat before the last.
+beat order, one beat per cycle, from the head of the window when it holds the
+next beat and from the head of its four-row FIFO otherwise. The window goes
+first, so a frame at equal speeds never needs a bank row. A beat flagged last
+in the window is only taken once the record shows ``done``, because the FCS
+outcome comes later than the beat. A beat leaves the queue only with the next
+one behind it or as the last. The editor therefore learns the frame's
+length, and whether it is stomped, no later than with the raw beat before the
+last.
 
 The reader issues one read per cell, in order, as soon as the cell's write has
 completed and the row FIFO has room for the row (counting reads in flight).
-Cell 0 comes from ``desc.head``. Later addresses come from the ring, when a
-beat of that cell is there, or from ``next1`` of the previous row. The reads
-share the express read stream with the side reader through
-``bj_tx_ct_rdmux``, which gives the cut-through reader the stream unless the
-side reader's request is already waiting, and routes the responses back by a
-shift register of owners. A row whose beats have already gone out from the
-ring is dropped. The claim ends once the editor has taken the last beat, so
-a stored express frame can start behind the cut-through frame as it would
-behind a stored one. The reader stays busy until every cell has been read and
-every response has come back. Those last reads only free cells, mostly the
-last one or two, whose writes were still waiting when the last beat went.
-They keep their priority in ``bj_tx_ct_rdmux`` over the stored frame's reads.
+Cell 0 comes from ``desc.head``. The reads share the express read stream with
+the side reader through ``bj_tx_ct_rdmux``, which gives the cut-through reader
+the stream unless the side reader's request is already waiting, and routes
+the responses back by a shift register of owners. A row whose beats have
+already gone out from the window is dropped, and its read has only counted
+the copy in the cell's read count, which releases the cell. The claim ends
+once the editor has taken the last beat, so a stored express frame can start
+behind the cut-through frame as it would behind a stored one. The reader stays
+busy until every cell has been read and every response has come back. Those
+last reads only free cells, mostly the last one or two, whose writes were
+still waiting when the last beat went. They keep their priority in
+``bj_tx_ct_rdmux`` over the stored frame's reads.
 
 The editor treats a cut-through frame as edited, whatever its edit, so it
 always computes the FCS. It starts with the largest length (0x3FFF octets)
@@ -454,22 +460,22 @@ length of a frame below 68 octets is the 60-octet pad. A stomped frame has
 leaves the FCS register uncomplemented, so the complement of the good FCS
 goes out.
 
-Cell addresses go into an eight-entry FIFO in order. While the record shows
-the frame, the reader learns them from the ring, one cell per cycle, from the
-claim on. Once it has missed one (the ring moved past it, or the record moved
-on), it takes them from the rows: ``next1`` of the row just returned when that
-is the next address wanted, and ``next2`` one cycle later, so that two reads
-are in flight as in the stored reader. A ``next2`` is only a hint. A read of a
-cell waits until the cell is known to be part of the frame, from ``cells``
-while the record shows the frame, from the length once ``done`` was seen, or
-from every earlier row having come back without ``last``.
+Cell addresses go into an eight-entry FIFO in order. The reader learns them
+from the stream, ``addr`` of each beat ``4k``, as the beats go by. Once it has
+missed one (the FIFO was full, or the stream skipped or never came), it takes
+them from the rows: ``next1`` of the row just returned when that is the next
+address wanted, and ``next2`` one cycle later, so that two reads are in
+flight as in the stored reader. A ``next2`` is only a hint. A read of a cell
+waits until the cell is known to be part of the frame, from ``cells`` while
+the record shows the frame, from the length once ``done`` was seen, or from
+every earlier row having come back without ``last``.
 
 The first beat waits for the lead in the record and for a few beats at hand
-(the beat queue, rows, and ring beats past the reader), 8, 4, 2 or 1 by
+(the beat queue, rows, and window beats past the reader), 8, 4, 2 or 1 by
 egress speed.
-Without the second rule a frame claimed after it had left the ring went out
-as soon as its first row came back, and the chain of reads behind it ran
-dry under 50 % bank grants.
+Without the second rule a frame that was not replayed went out as soon as its
+first row came back, and the chain of reads behind it ran dry under 50 % bank
+grants.
 
 ``ct_idle_o`` is registered from: the reader not busy and no claim arriving,
 the express side not busy, and no express class with a queue head or a popped
@@ -509,20 +515,23 @@ Testbench
 
 ``tb_tx_ct`` runs port 2 with a model of port 5's express receive context
 (beats at the ingress rate, cells written in order after a random wait of 2 to
-10 or 2 to 20 cycles, the progress record with its ring), the claim and the
-queue, the banks and a sink that takes beats at the egress line rate. It
-checks every octet and ``tuser`` against the frame model, that every cell of a
-cut-through frame is read exactly once and never before its write, and that no
-other cell is read, that ``tvalid`` never drops inside a frame, that the first
-beat never comes before the lead, and the 64-cycle latency at 25, 10 and
-2.5 Gb/s egress. The cases are every allowed speed pair with quiet banks and
-with 50 % read grants, six 1 Gb/s frames that must find every beat in the
-ring, twelve long frames at 25 Gb/s, runts, FCS and receive errors and an
-oversize SDU at 25 and 1 Gb/s, pushed, popped and rewritten tags at three
-speeds (good, bad and runt), claims made after the frame left the record,
-``done`` three cycles late, and twenty random frames with ingress pauses of
-30 cycles.
-
+10 or 2 to 20 cycles, and the progress counters), the real ``bj_rx_ct_ring``
+fed with those beats for the ring and stream, the claim and the queue, the
+banks and a sink that takes beats at the egress line rate. It checks every
+stream beat against the frame (index, octets, ``last`` and cell), every octet
+and ``tuser`` out against the frame model, that every cell of a cut-through
+frame is read exactly once and never before its write, and that no other
+cell is read, that ``tvalid`` never drops inside a frame, that the first beat
+never comes before the lead, and the 64-cycle latency at 25, 10 and 2.5 Gb/s
+egress. The cases are every allowed speed pair with quiet banks and with
+50 % read grants, frames of 64 to 9,216 octets at 1 to 1 and 25 to 25 Gb/s
+that must pass wholly through the window with no window stop, 25 to 1 Gb/s
+frames that must stop the window once each and finish from rows, claims up
+to about 48 beats after the first, twelve long frames at 25 Gb/s, runts, FCS
+and receive errors and an oversize SDU at 25 and 1 Gb/s, pushed, popped and
+rewritten tags at three speeds (good, bad and runt), claims made after the
+frame left the record (no replay), ``done`` three cycles late, and twenty
+random frames with ingress pauses of 30 cycles.
 
 ``tb_tx_port`` runs on port 8 with the gearbox, and ``tb_tx_port_net`` runs
 the same bench on port 0. Both check every octet, ``tuser`` and the host
