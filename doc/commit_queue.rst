@@ -18,9 +18,12 @@ assertion failure, not a stall. Results and end records of one context arrive
 in order, so the two FIFO heads always belong to the same frame, and we
 assert that their tags match.
 
-A context is ready when both FIFOs hold an entry. A round-robin arbiter takes
-one ready context per cycle and hands the frame to PSFP for policing, which
-answers with a drop cause exactly ``POLICE_LAT`` (8) cycles later. Meanwhile
+A context is ready when both FIFOs hold an entry. One ready context is taken
+per cycle, and an express context always goes first. There is one
+round-robin arbiter over the nine express contexts and one over the nine
+preemptable ones, and the preemptable arbiter is used only when no express
+context is ready. The taken frame goes to PSFP for policing, which answers
+with a drop cause exactly ``POLICE_LAT`` (8) cycles later. Meanwhile
 the frame waits in the police FIFO of ``POLICE_LAT`` + 2 entries, and the
 answers queue in a verdict FIFO of the same depth. A frame is taken only while
 the police FIFO has room, and never while PSFP asserts ``pol_hold_i``. The
@@ -78,6 +81,34 @@ cycle after the discard push or the answer.
 A unicast stream of good frames leaves at one per cycle. A discard that
 follows an enqueue loses one cycle.
 
+Express first
+~~~~~~~~~~~~~
+
+The queue manager links one copy per cycle, so four 10 Gb/s ports sending
+preemptable broadcast of 64 octets offer about 1.3 copies per cycle and keep
+commit behind for as long as they send. Round-robin over all 18 contexts
+would then fill the express FIFOs too, and express frames would be dropped
+at receive. With express first, an express frame waits only for the frames
+already taken ahead of it, and those are limited as well: a preemptable
+frame is taken only while the preemptable frames between the arbiter and the
+end of the frame register have fewer than 16 copies in all (counted from
+their ``dest``). Without that budget the police FIFO could hold ten
+broadcast frames, and an express frame behind them would wait about 70
+cycles. With it, an express frame waits for at most 24 preemptable copies
+(15 plus one broadcast) and the copies of the express frames ahead of it.
+Unicast preemptable traffic never reaches the budget, because the police
+FIFO holds ten frames.
+
+We chose strict priority and give the preemptable group no bound of its
+own. Any share reserved for it would be taken from express frames, and
+express multicast alone can use the whole linker. Preemptable frames wait
+only while an express frame is ready in every cycle, which express unicast
+at line rate can't do (the nine express contexts deliver at most about 0.8
+frames per cycle), so in practice preemptable frames lose throughput to
+express frames but are not stopped. A preemptable context that is held too
+long fills its own FIFO and drops at receive (``RX_DROP_COMMIT_FULL``), which
+is the isolation we want.
+
 Cut-through decision
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -89,14 +120,17 @@ could still discard the frame, egress no faster than ingress, ``ttc`` long
 enough for 9,216 octets plus 128 ns). In the next cycle
 it adds the conditions that change every cycle: the context's pending count
 is 0, every egress has ``ct_idle_i`` set and no enqueue in the last 16
-cycles, and no offer is waiting on the enqueue port. When all hold, the
+cycles, no offer is waiting on the enqueue port, and the ingress ring still
+holds the frame's first beat (see below). When all hold, the
 frame cuts through. Its enqueue (``desc.cut`` 1, ``len`` and ``cells`` 0)
 takes the enqueue port from that cycle, ahead of the frame register, and the
-result goes into its context FIFO with ``cut`` set. The decision does not
-look at ``enq_ready_i``, which keeps the queue manager's ready out of the
-request's select path. A request that is not taken waits in a register and
-is offered until it is, and meanwhile the frame register neither enqueues
-nor lets a frame leave.
+result goes into its context FIFO with ``cut`` set. The queue manager always
+takes a cut-through request at once, so the decision cycle is the handshake
+cycle. The decision does not look at ``enq_ready_i``, which keeps the queue
+manager's ready out of the request's select path. A request that is not
+taken (only possible before the queue manager's ``init_done_o``) waits in a
+register and is offered until it is, and meanwhile the frame register
+neither enqueues nor lets a frame leave.
 Results therefore reach the FIFOs, and the pending counts, one cycle later
 than they leave forwarding.
 
@@ -112,6 +146,18 @@ The result carries no head cell, so we keep the head cell of every express
 header of a network port in a FIFO per port (``hdr_take_i`` and
 ``hdr_head_i``, eight entries each, which the receive credit bounds) and pop
 it with the result.
+
+The ring of the ingress keeps the last 64 beats, and a claimed frame is
+replayed from its first beat. We therefore refuse the claim when the
+ingress record (``ct_count_i``, the ``count`` part of the progress record)
+shows this frame, by its tag, with more than ``CT_CLAIM_MAX_BEATS`` (48)
+beats in the decision cycle. The margin of 16 beats covers the beats that
+arrive between the decision and the start of the replay. A frame refused for
+this reason alone (every other condition holds) is stored and forwarded, and
+``ct_late_o`` pulses one cycle after the decision, which the management
+block counts in ``CT_LATE_COUNT``. A record that already shows the next
+frame of the context means this frame has ended, and it cuts through as
+before.
 
 With the answer one cycle after the handshake, ``ct_claim_o[e]`` pulses for every port
 whose copy was accepted, and ``stat_o`` counts the frame, as enqueued when a
@@ -203,6 +249,29 @@ holds off the next one for n - 1 cycles, and in the rare cycle in which the
 entry RAM's write park is too full to take a link. Unicast frames are
 otherwise taken every cycle.
 
+Cut-through copies
+~~~~~~~~~~~~~~~~~~
+
+A cut-through request (``desc.cut`` set) is always taken, whatever the
+linker is doing, and its copies never pass through the link register. Every
+copy is written into its queue's head cache in the handshake cycle, with the
+fanout and the port's edit, so it shows at ``head_valid_o`` one cycle later,
+together with the answer and the claims. The linker waits in that cycle.
+The queues are empty because commit only cuts through to idle sides, and we
+make sure of it in the check: a copy is a candidate only when its queue has
+no frame (``queue_frames_o`` 0, which also counts copies still to be
+linked). A copy whose queue is not empty is refused like a tail drop, which
+can only happen when ``PORT_PREEMPT`` changes just before the decision.
+The thresholds apply as usual, with 0 cells.
+
+A cut-through copy takes no entry from the pool, because it is popped
+straight from the cache and the queue's tail placeholder stays where it is.
+The pool check does not apply to it, ``free_desc_o`` does not change, and
+its pop returns nothing. A stored copy that arrives behind it is linked into
+the list as usual and is refilled into the cache after the pop. Before this
+path existed, a 3-copy cut-through frame behind an 8-copy broadcast waited up
+to 9 cycles for the linker.
+
 Head caches and refills
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -245,7 +314,8 @@ accounted for::
     available + queued + parked + 72 == NUM_DESC
 
 together with the free list holding exactly the available plus the promised
-entries, and counts that never go below zero. Simulation builds
+entries, and counts that never go below zero. Cut-through copies in the
+head caches are left out of the sum because they own no entry. Simulation builds
 (``BJ_ASSERT_ON``) also keep a shadow state for every entry (free, tail,
 queued, returning) and a sequence number for every linked copy. A link must
 take a free entry and write a tail, a return must free a popped entry, and

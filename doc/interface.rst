@@ -847,6 +847,20 @@ multicast is limited to one queued copy per cycle for the whole switch, and a
 longer burst fills the commit FIFOs and is dropped at receive
 (``RX_DROP_COMMIT_FULL``).
 
+Commit serves the express contexts first, so such a burst of preemptable
+frames does not hold up express frames. Commit takes an express frame
+whenever one is ready (round-robin over the express contexts), and a
+preemptable frame only when no express frame is ready and the preemptable
+frames already taken but not yet enqueued or discarded have fewer than 16
+copies in all (counted over their destination ports). An express frame then
+waits at commit for at most 24 preemptable copies plus the express frames
+ahead of it. For example, with ports 4 to 7 sending preemptable broadcast of
+64 octets at 10 Gb/s and ports 0 to 3 sending express unicast at 25 Gb/s, no
+express frame is dropped and the preemptable contexts drop the frames that
+don't fit. The preemptable group has no guaranteed share, because any share
+would be taken from express frames, but express unicast alone can't keep
+commit busy in every cycle.
+
 Transmission
 ------------
 
@@ -1065,7 +1079,10 @@ hold in that cycle, with ``i`` its ingress port, ``c`` its queue class and
   "Length-aware gating" for ``L'`` = 9,216 and ``ttc[c]`` as presented to
   commit in cycle ``t``,
 * no enqueue request, stored or cut-through, is waiting for the queue
-  manager from an earlier cycle.
+  manager from an earlier cycle,
+* the ring of ``i`` still holds the frame's first beat: in cycle ``t + 1``
+  the progress record of ``i`` does not show this frame (same ``tag``) with
+  ``beats`` above ``CT_CLAIM_MAX_BEATS`` (48).
 
 The wire times are fixed per speed:
 
@@ -1121,6 +1138,22 @@ filter and gate flags that commit sees are registered copies, one cycle
 behind the table write or closure that changes them, and a write in the
 decision window is not checked.
 
+A frame that fails only the last condition is counted in ``CT_LATE_COUNT``.
+The ring keeps 64 beats, and the 16 beats of margin cover the beats that
+arrive between the decision and the start of the replay. A record that
+already shows the context's next frame means the frame has ended, and it
+cuts through as before. At line rate a decision is never late. At 25 Gb/s
+the decision comes at most 20 cycles after the second beat's handshake
+(see "Latency"), when the frame has about 14 beats. A test can make a
+decision late only by delivering beats faster than the line rate while the
+header is held back. For example, the receive MAC can send a burst of
+short frames on the express context followed by a long frame, all at one
+beat per cycle, so that the long frame's header waits in the context's
+header FIFO behind the earlier headers, while all other contexts keep the
+header arbiter busy. Commit itself never delays a decision, because the
+result is registered and decided in the next cycle whatever the frame
+register is doing.
+
 The 16-cycle guard covers what ``ct_idle`` can't see yet: a copy enqueued
 just before, which reaches the head of its queue two cycles after the
 handshake (up to nine cycles later for the last copy of a broadcast) and is
@@ -1134,18 +1167,22 @@ or staged at the egress, which fails the idle condition.
 Enqueue and claims
 ~~~~~~~~~~~~~~~~~~
 
-A frame that cuts through is offered to the queue manager from the decision
-cycle, ahead of any stored frame, and stays offered until it is taken. While
-it waits, nothing else is enqueued, so its egress sides stay idle (a change
-of ``PORT_PREEMPT`` in that window is the exception and is not checked).
-The descriptor carries ``cut`` = 1, ``len`` = 0, ``cells`` = 0, ``head`` the
+A frame that cuts through is enqueued in the decision cycle ``t + 1``,
+ahead of any stored frame. The queue manager takes a cut-through frame in
+the cycle it is offered, even while it is still linking the copies of an
+earlier multicast frame, and writes every copy straight into the head cache
+of its empty queue in that cycle (the linker waits for one cycle). The
+descriptor carries ``cut`` = 1, ``len`` = 0, ``cells`` = 0, ``head`` the
 frame's head cell (from the header record), ``second`` 0, and the other
 fields as for a stored frame. The usual queue thresholds apply, with 0 cells.
+A copy whose queue is not empty is refused like a tail drop. This can only
+happen after a change of ``PORT_PREEMPT`` in the decision window, which is
+otherwise not checked. A cut-through copy holds no descriptor entry, so it
+does not lower ``FREE_DESC``.
 
-In the cycle after the handshake, together with the queue manager's answer,
-commit pulses
+In cycle ``t + 2``, together with the queue manager's answer, commit pulses
 ``ct_claim[e]`` (``bj_ct_claim_t``) for every port ``e`` whose copy was
-accepted. The claim carries the ingress port, the frame's tag and the frame's
+accepted, and the copy is at the head of its queue in the same cycle. The claim carries the ingress port, the frame's tag and the frame's
 ``max_sdu`` (0 for no limit). A refused copy is never claimed. From the
 claim until the editor has taken the claimed frame's last beat from the
 cut-through reader, the port's express side starts no other frame, and it
@@ -2002,6 +2039,12 @@ Global registers
      - WO, reads 0
      -
      - [5:0] bit g clears statistics group g
+   * - 0x003C
+     - ``CT_LATE_COUNT``
+     - RO
+     - 0
+     - frames stored because the ring had lost their first beat at the
+       cut-through decision (see "Decision"), 32 bits, wraps
    * - 0x0040 + 4c
      - ``CLASS_THRESHOLD[c]``
      - RW

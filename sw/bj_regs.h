@@ -79,6 +79,11 @@
 #define BJ_STATS_CLEAR 0x0034u
 #define BJ_STATS_CLEAR_MASK 0x0000003Fu
 
+/* Cut-through frames stored because the ring had lost their first beat */
+#define BJ_CT_LATE_COUNT 0x003Cu
+#define BJ_CT_LATE_COUNT_RESET 0x00000000u
+#define BJ_CT_LATE_COUNT_MASK 0xFFFFFFFFu
+
 #define BJ_CLASS_THRESHOLD(c) (0x0040u + 4u * (c))
 #define BJ_CLASS_THRESHOLD_RESET BJ_NUM_CELLS
 #define BJ_CLASS_THRESHOLD_MASK BJ_CELL_COUNT_MASK

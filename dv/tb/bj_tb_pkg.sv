@@ -23,6 +23,7 @@ package bj_tb_pkg;
   localparam int REG_ADM_RESERVE_PRE = 16'h0024;
   localparam int REG_FREE_CELLS = 16'h0028;
   localparam int REG_FREE_DESC = 16'h002C;
+  localparam int REG_CT_LATE_COUNT = 16'h003C;
   localparam int REG_CLASS_THRESHOLD = 16'h0040;
   localparam int REG_QUEUE_CELL_THRESHOLD = 16'h0060;
   localparam int REG_QUEUE_FRAME_THRESHOLD = 16'h0080;

@@ -96,6 +96,7 @@ function bit area_reg_info(int addr, output logic [31:0] mask, output logic [31:
       kind = REG_RW;
     end
     REG_AGE_PERIOD: kind = REG_RW;
+    REG_CT_LATE_COUNT: kind = REG_RO_DYN;
     REG_STATS_CLEAR: begin
       mask = 32'h3F;
       kind = REG_WO;

@@ -1,12 +1,10 @@
 // Commit stage. Results and end records are queued per receive context and
-// paired in order. One paired frame per cycle is taken round-robin, policed
-// by PSFP over a fixed number of cycles while it waits in a FIFO, and then
-// loaded into a register, from where it is either offered to the queue
-// manager or sent to the discard FIFO. A frame refused on every port comes
-// back as a discard one cycle after its enqueue, so we only offer an enqueue
-// while the discard FIFO has room for that frame as well. A frame that cuts
-// through is enqueued at its result instead (bj_commit_ct), and its end record
-// only retires it, learns, and discards it when no copy was accepted.
+// paired in order. One paired frame per cycle is taken, express contexts
+// first, policed by PSFP over a fixed number of cycles while it waits in a
+// FIFO, and then loaded into a register, from where it is either offered to
+// the queue manager or sent to the discard FIFO. A frame that cuts through is
+// enqueued at its result instead (bj_commit_ct), and its end record only
+// retires it, learns, and discards it when no copy was accepted.
 
 `include "bj_assert.svh"
 
@@ -25,7 +23,9 @@ module bj_commit
     input  logic            [   NUM_SGATES-1:0]                 psfp_gate_hold_i,
     input  logic            [NUM_NET_PORTS-1:0]                 hdr_take_i,
     input  bj_cell_t        [NUM_NET_PORTS-1:0]                 hdr_head_i,
+    input  bj_ct_count_t    [NUM_NET_PORTS-1:0]                 ct_count_i,
     output bj_ct_claim_t    [NUM_NET_PORTS-1:0]                 ct_claim_o,
+    output logic                                                ct_late_o,
     // Forwarding results and end records
     input  logic                                                res_valid_i,
     input  bj_fwd_res_t                                         res_i,
@@ -85,6 +85,7 @@ module bj_commit
       .psfp_gate_hold_i(psfp_gate_hold_i),
       .hdr_take_i      (hdr_take_i),
       .hdr_head_i      (hdr_head_i),
+      .ct_count_i      (ct_count_i),
       .res_valid_i     (res_valid_i),
       .res_i           (res_i),
       .res_valid_o     (ct_res_valid),
@@ -99,7 +100,8 @@ module bj_commit
       .cut_req_o       (cut_req),
       .cut_wait_o      (cut_wait),
       .enq_rsp_accept_i(enq_rsp_accept_i),
-      .ct_claim_o      (ct_claim_o)
+      .ct_claim_o      (ct_claim_o),
+      .ct_late_o       (ct_late_o)
   );
 
   // Receive contexts
@@ -129,7 +131,16 @@ module bj_commit
     );
   end
 
-  // Frame choice
+  // Frame choice, express contexts first
+  logic [NUM_PORTS-1:0] express_ready;
+  logic [NUM_PORTS-1:0] preempt_ready;
+  logic [NUM_PORTS-1:0] express_grant;
+  logic [NUM_PORTS-1:0] preempt_grant;
+  logic [PORT_W-1:0] express_index;
+  logic [PORT_W-1:0] preempt_index;
+  logic express_valid;
+  logic preempt_valid;
+  logic preempt_open;
   logic [NUM_STREAMS-1:0] grant;
   logic [STREAM_W-1:0] grant_index;
   logic grant_valid;
@@ -138,17 +149,77 @@ module bj_commit
   bj_fwd_res_t grant_res;
   bj_end_t grant_end;
 
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_group
+    assign express_ready[p] = ready[stream_of(p, SIDE_EXP)];
+    assign preempt_ready[p] = ready[stream_of(p, SIDE_PRE)] && preempt_open;
+    assign grant[stream_of(p, SIDE_EXP)] = express_grant[p];
+    assign grant[stream_of(p, SIDE_PRE)] = preempt_grant[p] && !express_valid;
+  end
+
   bj_rr_arb #(
-      .N(NUM_STREAMS)
-  ) u_arb (
+      .N(NUM_PORTS)
+  ) u_express_arb (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (ready),
-      .take_i (admit),
-      .gnt_o  (grant),
-      .idx_o  (grant_index),
-      .valid_o(grant_valid)
+      .req_i  (express_ready),
+      .take_i (admit && express_valid),
+      .gnt_o  (express_grant),
+      .idx_o  (express_index),
+      .valid_o(express_valid)
   );
+
+  bj_rr_arb #(
+      .N(NUM_PORTS)
+  ) u_preempt_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (preempt_ready),
+      .take_i (admit && !express_valid),
+      .gnt_o  (preempt_grant),
+      .idx_o  (preempt_index),
+      .valid_o(preempt_valid)
+  );
+
+  assign grant_valid = express_valid || preempt_valid;
+  assign grant_index = express_valid ? STREAM_W'({express_index, 1'(SIDE_EXP)}) :
+      STREAM_W'({preempt_index, 1'(SIDE_PRE)});
+
+  // Copies of preemptable frames between the arbiter and the end of the
+  // frame register. A preemptable frame is taken only while they are below
+  // the budget, because a taken frame stays in the police FIFO ahead of every
+  // express frame that comes after it, and a broadcast costs the linker one
+  // cycle per copy.
+  localparam int PreemptCopyBudget = 16;
+  localparam int CopyCountW = $clog2(PreemptCopyBudget + NUM_PORTS + 1);
+  localparam int DestCountW = $clog2(NUM_PORTS + 1);
+
+  function automatic logic [DestCountW-1:0] copies_of(input logic [NUM_PORTS-1:0] dest);
+    logic [DestCountW-1:0] count;
+    count = '0;
+    for (int p = 0; p < NUM_PORTS; p++) count = count + DestCountW'(dest[p]);
+    return count;
+  endfunction
+
+  logic [CopyCountW-1:0] preempt_copies_q;
+  logic preempt_taken;
+  logic preempt_left;
+  logic frame_leave;
+  logic frame_valid_q;
+  bj_fwd_res_t frame_res_q;
+
+  assign preempt_open  = preempt_copies_q < CopyCountW'(PreemptCopyBudget);
+  assign preempt_taken = admit && !express_valid;
+  assign preempt_left  = frame_leave && frame_res_q.stream[0] == 1'(SIDE_PRE);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preempt_copies_q <= '0;
+    end else begin
+      preempt_copies_q <= preempt_copies_q +
+          (preempt_taken ? CopyCountW'(copies_of(grant_res.dest)) : '0) -
+          (preempt_left ? CopyCountW'(copies_of(frame_res_q.dest)) : '0);
+    end
+  end
 
   assign take = admit ? grant : '0;
 
@@ -234,13 +305,10 @@ module bj_commit
   assign police_drop = bj_drop_e'(police_drop_bits);
 
   // Frame register
-  logic frame_valid_q;
-  bj_fwd_res_t frame_res_q;
   bj_end_t frame_end_q;
   bj_drop_e frame_police_q;
   bj_drop_e frame_cause;
   bj_disc_req_t frame_disc;
-  logic frame_leave;
 
   assign advance = !frame_valid_q || frame_leave;
   assign police_pop = advance && police_valid && verdict_valid;
@@ -499,6 +567,12 @@ module bj_commit
   `BJ_ASSERT(RetireOneHot, $onehot0(retire_o))
   `BJ_ASSERT(FrameTagsPair, frame_valid_q |-> frame_end_q.tag == frame_res_q.tag)
   `BJ_ASSERT(GrantIndexMatches, grant_valid |-> grant[grant_index])
+  `BJ_ASSERT(GrantOneHot, $onehot0(grant))
+  `BJ_ASSERT(ExpressFirst, (express_ready != '0) |-> grant_index[0] == 1'(SIDE_EXP))
+  `BJ_ASSERT(PreemptWithinBudget, preempt_taken |-> preempt_copies_q <
+                                  CopyCountW'(PreemptCopyBudget))
+  `BJ_ASSERT(PreemptCopiesNotNegative, preempt_left |->
+                                       preempt_copies_q >= CopyCountW'(copies_of(frame_res_q.dest)))
   `BJ_ASSERT(StreamMatchesContext, admit |-> grant_res.stream == grant_index)
   `BJ_ASSERT(VerdictHasFrame, pol_valid_i |-> verdict_in_ready && verdict_count < police_count)
   `BJ_ASSERT(VerdictNotAhead, verdict_valid |-> police_valid)

@@ -1,12 +1,9 @@
 // Cut-through decision of commit. A forwarding result is registered with the
-// conditions that depend only on the result, the configuration and the gate
-// times, and in the next cycle the conditions that change from cycle to cycle
-// (pending frames of the context, idle egress sides, a free enqueue port)
-// decide whether it cuts through. A frame that cuts through is offered for
-// enqueue from that cycle with length zero, and every port whose copy is
-// accepted is claimed with the queue manager's answer one cycle after the
-// handshake. The result goes on into the context FIFOs marked cut, so its end
-// record is handled without an enqueue.
+// conditions that follow from the result, the configuration and the gate
+// times, and in the next cycle the conditions that change from cycle to
+// cycle decide whether it cuts through. That cycle is also the enqueue
+// handshake, because the queue manager always takes a cut-through request,
+// and the claims go out with its answer one cycle later.
 
 `include "bj_assert.svh"
 
@@ -27,6 +24,8 @@ module bj_commit_ct
     // Head cells of the express headers, in the order of their results
     input  logic           [NUM_NET_PORTS-1:0]                    hdr_take_i,
     input  bj_cell_t       [NUM_NET_PORTS-1:0]                    hdr_head_i,
+    // Progress of every express receive context
+    input  bj_ct_count_t   [NUM_NET_PORTS-1:0]                    ct_count_i,
     // Results in, and out to the context FIFOs one cycle later
     input  logic                                                  res_valid_i,
     input  bj_fwd_res_t                                           res_i,
@@ -43,7 +42,8 @@ module bj_commit_ct
     output bj_enq_req_t                                           cut_req_o,
     output logic                                                  cut_wait_o,
     input  logic           [    NUM_PORTS-1:0]                    enq_rsp_accept_i,
-    output bj_ct_claim_t   [NUM_NET_PORTS-1:0]                    ct_claim_o
+    output bj_ct_claim_t   [NUM_NET_PORTS-1:0]                    ct_claim_o,
+    output logic                                                  ct_late_o
 );
 
   localparam int HeadDepth = COMMIT_DEPTH;
@@ -168,13 +168,34 @@ module bj_commit_ct
     assign guard_clear[p] = guard_q[p] == '0;
   end
 
+  // Frames whose ring no longer holds beat 0. The record shows this frame
+  // when its tag matches; a record that has moved on to the next frame
+  // means the frame has ended and is read from the banks.
+  logic [NetW-1:0] cand_ingress;
+  logic [NUM_NET_PORTS-1:0] port_late;
+  logic late;
+
+  assign cand_ingress = cand_res_q.stream[NetW:1];
+
+  always_comb begin
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      port_late[p] = ct_count_i[p].active && ct_count_i[p].tag == cand_res_q.tag &&
+          32'(ct_count_i[p].beats) > CT_CLAIM_MAX_BEATS;
+    end
+  end
+
+  assign late = port_late[cand_ingress];
+
   // Decision. It does not look at the queue manager's ready, which keeps
   // that signal out of the enqueue request's select. A cut-through request
-  // that is not taken waits in a register, and meanwhile nothing else is
-  // enqueued, so its egress sides stay idle.
+  // that is not taken (only before the queue manager's init) waits in a
+  // register, and meanwhile nothing else is enqueued, so its egress sides
+  // stay idle.
   logic idle_ok;
   logic pending_ok;
+  logic cut_ok;
   logic cut_new;
+  logic late_q;
   logic wait_q;
   bj_enq_req_t new_req;
   bj_enq_req_t wait_req_q;
@@ -183,7 +204,18 @@ module bj_commit_ct
 
   assign idle_ok = (cand_res_q.dest[NUM_NET_PORTS-1:0] & ~(ct_idle_i & guard_clear)) == '0;
   assign pending_ok = pending_i[cand_res_q.stream] == '0;
-  assign cut_new = cand_ok_q && idle_ok && pending_ok && !enq_hold_i && !wait_q;
+  assign cut_ok = cand_ok_q && idle_ok && pending_ok && !enq_hold_i && !wait_q;
+  assign cut_new = cut_ok && !late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_q <= 1'b0;
+    end else begin
+      late_q <= cut_ok && late;
+    end
+  end
+
+  assign ct_late_o = late_q;
 
   always_comb begin
     new_req             = '0;
@@ -267,6 +299,8 @@ module bj_commit_ct
   end
   `BJ_ASSERT(CutOnlyIdle, cut_new |-> (cand_res_q.dest[NUM_NET_PORTS-1:0] & ~ct_idle_i) == '0)
   `BJ_ASSERT(CutNetworkOnly, cut_o |-> !cut_req_o.dest[MGMT_PORT])
+  `BJ_ASSERT(CutRingHoldsFirstBeat, cut_new |-> !port_late[cand_ingress])
+  `BJ_ASSERT(CandFromNetwork, cand_ok_q |-> 32'(port_of(cand_res_q.stream)) < NUM_NET_PORTS)
   `BJ_ASSERT(WaitHoldsRequest, wait_q |-> !cut_new)
   `BJ_ASSERT(ClaimAfterCut, ct_claim_o[0].valid |-> answer_q)
   `BJ_ASSERT(NoCutBackToBack, cut_o && enq_ready_i |=> !cut_new ||

@@ -1,7 +1,8 @@
 // State of one class queue: head and tail entry, frame and cell counts, the
 // head cache and one returned entry waiting for the free list. The tail entry
 // is always an empty placeholder, so a link writes one whole row and never
-// reads back the previous one.
+// reads back the previous one. A cut-through copy sits in the cache without
+// an entry of its own.
 
 `include "bj_assert.svh"
 
@@ -21,6 +22,10 @@ module bj_qm_queue
     input  bj_desc_t                     link_desc_i,
     output logic                         link_to_cache_o,
     output logic     [   DESC_IDX_W-1:0] tail_o,
+    // Cut-through copy straight into the cache of the empty queue
+    input  logic                         cut_i,
+    input  bj_desc_t                     cut_desc_i,
+    output logic                         cut_held_o,
     // Service: refill read and entry return
     output logic                         service_req_o,
     output logic                         refill_o,
@@ -48,6 +53,7 @@ module bj_qm_queue
   logic cache_valid_q, cache_valid_d;
   bj_desc_t cache_desc_q, cache_desc_d;
   logic [DESC_IDX_W-1:0] cache_entry_q, cache_entry_d;
+  logic cache_owned_q, cache_owned_d;
   logic reading_q, reading_d;
   logic return_valid_q, return_valid_d;
   logic [DESC_IDX_W-1:0] return_entry_q, return_entry_d;
@@ -69,6 +75,7 @@ module bj_qm_queue
     cache_valid_d = cache_valid_q;
     cache_desc_d = cache_desc_q;
     cache_entry_d = cache_entry_q;
+    cache_owned_d = cache_owned_q;
     reading_d = reading_q;
     return_valid_d = return_valid_q;
     return_entry_d = return_entry_q;
@@ -84,6 +91,7 @@ module bj_qm_queue
       cache_valid_d = 1'b1;
       cache_desc_d = fill_desc_i;
       cache_entry_d = head_q;
+      cache_owned_d = 1'b1;
       head_d = fill_next_i;
       reading_d = 1'b0;
     end
@@ -95,15 +103,25 @@ module bj_qm_queue
         cache_valid_d = 1'b1;
         cache_desc_d = link_desc_i;
         cache_entry_d = tail_q;
+        cache_owned_d = 1'b1;
         head_d = link_entry_i;
       end
     end
 
-    // Pop
+    // Cut-through copy
+    if (cut_i) begin
+      cache_valid_d = 1'b1;
+      cache_desc_d  = cut_desc_i;
+      cache_owned_d = 1'b0;
+    end
+
+    // Pop; a cut-through copy has no entry to return
     if (pop) begin
-      cache_valid_d  = 1'b0;
-      return_valid_d = 1'b1;
-      return_entry_d = cache_entry_q;
+      cache_valid_d = 1'b0;
+      if (cache_owned_q) begin
+        return_valid_d = 1'b1;
+        return_entry_d = cache_entry_q;
+      end
     end
   end
 
@@ -122,6 +140,7 @@ module bj_qm_queue
       cells_q <= '0;
       cache_valid_q <= 1'b0;
       cache_entry_q <= '0;
+      cache_owned_q <= 1'b0;
       reading_q <= 1'b0;
       return_valid_q <= 1'b0;
       return_entry_q <= '0;
@@ -132,6 +151,7 @@ module bj_qm_queue
       cells_q <= cells_d;
       cache_valid_q <= cache_valid_d;
       cache_entry_q <= cache_entry_d;
+      cache_owned_q <= cache_owned_d;
       reading_q <= reading_d;
       return_valid_q <= return_valid_d;
       return_entry_q <= return_entry_d;
@@ -150,6 +170,7 @@ module bj_qm_queue
   assign head_valid_o = cache_valid_q;
   assign head_desc_o = cache_desc_q;
   assign head_entry_o = cache_entry_q;
+  assign cut_held_o = cache_valid_q && !cache_owned_q;
   assign frames_o = frames_q;
   assign cells_o = cells_q;
 
@@ -157,8 +178,10 @@ module bj_qm_queue
   `BJ_ASSERT(GrantOnRequest, service_gnt_i |-> service_req_o)
   `BJ_ASSERT(FillAfterRead, fill_i |-> reading_q && !cache_valid_q)
   `BJ_ASSERT(ReadingHasEntries, reading_q |-> in_ram)
-  `BJ_ASSERT(ReturnOnlyWhenEmpty, return_valid_q |-> !cache_valid_q)
-  `BJ_ASSERT(PopFindsNoReturn, pop |-> !return_valid_q && !service_gnt_i && !fill_i)
+  `BJ_ASSERT(ReturnOnlyWhenEmpty, return_valid_q |-> !cache_valid_q || !cache_owned_q)
+  `BJ_ASSERT(PopFindsNoReturn, pop && cache_owned_q |-> !return_valid_q && !service_gnt_i && !fill_i)
+  `BJ_ASSERT(CutOnlyIntoEmpty, cut_i |-> !cache_valid_q && !in_ram && !reading_q && frames_q == '0)
+  `BJ_ASSERT(CutAlone, cut_i |-> !link_i && !fill_i && !pop_i)
   `BJ_ASSERT(LinkNotToTail, link_i |-> link_entry_i != tail_q && link_entry_i != head_q)
   `BJ_ASSERT(FramesNotNegative, pop |-> frames_q != '0)
   `BJ_ASSERT(CellsNotNegative, pop |-> cells_q >= CELL_CNT_W'(cache_desc_q.cells))

@@ -1,9 +1,10 @@
 // Queue manager: 9 x 8 linked class queues over one pool of descriptor
 // entries. An enqueue is checked against every destination queue and the
 // unpromised free entries in its handshake cycle, which fixes the accept set
-// and the fanout, and the copies are then linked one per cycle. Each queue
-// keeps its head descriptor in flops, and one shared read port refills the
-// head caches while the same grant hands a popped entry back to the free list.
+// and the fanout, and the copies are then linked one per cycle. Copies of a
+// cut-through frame skip the linker and go into their empty queues' head
+// caches in the handshake cycle, without an entry. One shared read port
+// refills the head caches while the same grant returns a popped entry.
 
 `include "bj_assert.svh"
 
@@ -54,6 +55,8 @@ module bj_queue_manager
   logic [NUM_QUEUES-1:0] queue_service_gnt;
   logic [NUM_QUEUES-1:0] queue_return_valid;
   logic [NUM_QUEUES-1:0] queue_fill;
+  logic [NUM_QUEUES-1:0] queue_cut;
+  logic [NUM_QUEUES-1:0] queue_cut_held;
   logic [DESC_IDX_W-1:0] queue_tail[NUM_QUEUES];
   logic [DESC_IDX_W-1:0] queue_head[NUM_QUEUES];
   logic [DESC_IDX_W-1:0] queue_return_entry[NUM_QUEUES];
@@ -100,12 +103,18 @@ module bj_queue_manager
   logic [NUM_PORTS-1:0] accept;
   logic [PortCountW-1:0] candidate_count;
   logic pool_ok;
+  logic enq_cut;
   logic enq_fire;
+  logic cut_fire;
+  logic stored_fire;
   logic [CELL_CNT_W:0] cells_after[NUM_PORTS];
   logic [DESC_CNT_W:0] frames_after[NUM_PORTS];
 
-  assign enq_class = enq_req_i.desc.qclass;
-  assign enq_fire  = enq_valid_i && enq_ready_o;
+  assign enq_class   = enq_req_i.desc.qclass;
+  assign enq_cut     = enq_req_i.desc.cut;
+  assign enq_fire    = enq_valid_i && enq_ready_o;
+  assign cut_fire    = enq_fire && enq_cut;
+  assign stored_fire = enq_fire && !enq_cut;
 
   always_comb begin
     candidate_count = '0;
@@ -114,15 +123,17 @@ module bj_queue_manager
       frames_after[p] = {1'b0, queue_frames_o[p][enq_class]} + 1'b1;
       candidate[p] = enq_req_i.dest[p] &&
           cells_after[p] <= {1'b0, cfg_i.queue_cell_threshold[enq_class]} &&
-          frames_after[p] <= {1'b0, cfg_i.queue_frame_threshold[enq_class]};
+          frames_after[p] <= {1'b0, cfg_i.queue_frame_threshold[enq_class]} &&
+          (!enq_cut || queue_frames_o[p][enq_class] == '0);
       candidate_count = candidate_count + PortCountW'(candidate[p]);
     end
   end
 
-  // Entries still to be linked are already taken off the free count
+  // Entries still to be linked are already taken off the free count. A
+  // cut-through copy takes no entry.
   logic [DESC_CNT_W-1:0] avail_q;
 
-  assign pool_ok = DESC_CNT_W'(candidate_count) <= avail_q;
+  assign pool_ok = enq_cut || DESC_CNT_W'(candidate_count) <= avail_q;
   assign accept  = pool_ok ? candidate : '0;
 
   always_comb begin
@@ -138,7 +149,7 @@ module bj_queue_manager
       avail_q <= DESC_CNT_W'(NUM_DESC - NUM_QUEUES);
     end else begin
       avail_q <= avail_q + DESC_CNT_W'(return_fire) -
-          (enq_fire && pool_ok ? DESC_CNT_W'(candidate_count) : '0);
+          (stored_fire && pool_ok ? DESC_CNT_W'(candidate_count) : '0);
     end
   end
 
@@ -188,11 +199,13 @@ module bj_queue_manager
   assign link_busy   = link_left_q != '0;
   assign link_last   = (link_left_q & (link_left_q - 1'b1)) == '0;
   assign link_pick   = link_left_q & ~(link_left_q - 1'b1);
-  assign link_fire   = link_busy && alloc_valid && entry_wready;
+  assign link_fire   = link_busy && alloc_valid && entry_wready && !cut_fire;
   assign alloc_take  = link_fire;
 
-  // A new frame may load while the last copy of the previous one links
-  assign enq_ready_o = init_done_q && (!link_busy || (link_last && alloc_valid && entry_wready));
+  // A new frame may load while the last copy of the previous one links. A
+  // cut-through frame is always taken, and the linker waits in that cycle.
+  assign enq_ready_o = init_done_q &&
+      (enq_cut || !link_busy || (link_last && alloc_valid && entry_wready));
 
   always_comb begin
     link_port = '0;
@@ -211,7 +224,7 @@ module bj_queue_manager
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_left_q <= '0;
-    end else if (enq_fire) begin
+    end else if (stored_fire) begin
       link_left_q <= accept;
     end else if (link_fire) begin
       link_left_q <= link_left_q & ~link_pick;
@@ -219,7 +232,7 @@ module bj_queue_manager
   end
 
   always_ff @(posedge clk_i) begin
-    if (enq_fire) begin
+    if (stored_fire) begin
       link_desc_q <= enq_req_i.desc;
       link_desc_q.fanout <= FANOUT_W'(candidate_count);
       link_edit_q <= enq_req_i.edit;
@@ -229,6 +242,20 @@ module bj_queue_manager
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       queue_link[q] = link_fire && link_queue == QueueW'(q);
+    end
+  end
+
+  // Cut-through copies, one per accepted port
+  bj_desc_t [NUM_PORTS-1:0] cut_desc;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cut_desc[p] = enq_req_i.desc;
+      cut_desc[p].fanout = FANOUT_W'(candidate_count);
+      cut_desc[p].edit = bj_edit_e'(enq_req_i.edit[p]);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        queue_cut[p*NUM_CLASSES+c] = cut_fire && accept[p] && enq_class == bj_class_t'(c);
+      end
     end
   end
 
@@ -310,6 +337,9 @@ module bj_queue_manager
           .link_entry_i   (alloc_entry),
           .link_desc_i    (link_desc),
           .link_to_cache_o(queue_to_cache[Q]),
+          .cut_i          (queue_cut[Q]),
+          .cut_desc_i     (cut_desc[p]),
+          .cut_held_o     (queue_cut_held[Q]),
           .tail_o         (queue_tail[Q]),
           .service_req_o  (queue_service_req[Q]),
           .refill_o       (queue_refill[Q]),
@@ -335,16 +365,19 @@ module bj_queue_manager
   logic [PortCountW-1:0] promised;
   logic [31:0] queued_total;
   logic [31:0] returning_total;
+  logic [31:0] cut_total;
 
   always_comb begin
     promised = '0;
     for (int p = 0; p < NUM_PORTS; p++) promised = promised + PortCountW'(link_left_q[p]);
     queued_total = '0;
     returning_total = '0;
+    cut_total = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         queued_total = queued_total + 32'(queue_frames_o[p][c]);
         returning_total = returning_total + 32'(queue_return_valid[p*NUM_CLASSES+c]);
+        cut_total = cut_total + 32'(queue_cut_held[p*NUM_CLASSES+c]);
       end
     end
   end
@@ -363,9 +396,12 @@ module bj_queue_manager
   logic [31:0] debug_order[NUM_DESC];
   logic [31:0] debug_linked[NUM_QUEUES];
   logic [31:0] debug_popped[NUM_QUEUES];
+  logic [31:0] debug_cut_order[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] queue_pop;
+  logic [NUM_QUEUES-1:0] entry_pop;
 
   assign queue_pop = pop_i & head_valid_o;
+  assign entry_pop = queue_pop & ~queue_cut_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -383,10 +419,9 @@ module bj_queue_manager
         debug_linked[link_queue] <= debug_linked[link_queue] + 1;
       end
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        if (queue_pop[q]) begin
-          debug_state[queue_head_entry[q]] <= ENTRY_RETURNING;
-          debug_popped[q] <= debug_popped[q] + 1;
-        end
+        if (queue_cut[q]) debug_linked[q] <= debug_linked[q] + 1;
+        if (entry_pop[q]) debug_state[queue_head_entry[q]] <= ENTRY_RETURNING;
+        if (queue_pop[q]) debug_popped[q] <= debug_popped[q] + 1;
       end
       if (return_fire) debug_state[return_entry] <= ENTRY_FREE;
     end
@@ -394,11 +429,16 @@ module bj_queue_manager
 
   always_ff @(posedge clk_i) begin
     if (link_fire) debug_order[queue_tail[link_queue]] <= debug_linked[link_queue];
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (queue_cut[q]) debug_cut_order[q] <= debug_linked[q];
+    end
   end
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_order_check
-    `BJ_ASSERT(PopQueuedEntry, queue_pop[q] |-> debug_state[queue_head_entry[q]] == ENTRY_QUEUED)
-    `BJ_ASSERT(PopInOrder, queue_pop[q] |-> debug_order[queue_head_entry[q]] == debug_popped[q])
+    `BJ_ASSERT(PopQueuedEntry, entry_pop[q] |-> debug_state[queue_head_entry[q]] == ENTRY_QUEUED)
+    `BJ_ASSERT(PopInOrder, entry_pop[q] |-> debug_order[queue_head_entry[q]] == debug_popped[q])
+    `BJ_ASSERT(PopCutInOrder, queue_pop[q] && queue_cut_held[q] |->
+                              debug_cut_order[q] == debug_popped[q])
   end
 `endif
 
@@ -409,13 +449,15 @@ module bj_queue_manager
   // Every entry is free, promised, queued, on its way back or a queue's tail
   `BJ_ASSERT(FreeCoversPromised, free_held == avail_q + DESC_CNT_W'(promised))
   `BJ_ASSERT(EntriesConserved,
-             32'(avail_q) + queued_total + returning_total + NUM_QUEUES == NUM_DESC)
+             32'(avail_q) + queued_total - cut_total + returning_total + NUM_QUEUES == NUM_DESC)
+  `BJ_ASSERT(CutAlwaysTaken, enq_valid_i && enq_cut && init_done_q |-> enq_ready_o)
+  `BJ_ASSERT(LinkerWaitsForCut, cut_fire |-> !link_fire)
   `BJ_ASSERT(AvailNotNegative, enq_fire && pool_ok |-> DESC_CNT_W'(candidate_count) <= avail_q)
   `BJ_ASSERT(AnswerNextCycle, enq_fire |=> enq_rsp_valid_o)
   `BJ_ASSERT(FanoutFits, enq_fire |-> 32'(candidate_count) < (1 << FANOUT_W))
   `BJ_ASSERT(EnqValidHeld, enq_valid_i && !enq_ready_o |=> enq_valid_i)
   `BJ_ASSERT(EnqReqStable, enq_valid_i && !enq_ready_o |=> $stable(enq_req_i))
-  `BJ_ASSERT(LoadOnlyWhenLinked, enq_fire |-> !link_busy || (link_last && link_fire))
+  `BJ_ASSERT(LoadOnlyWhenLinked, stored_fire |-> !link_busy || (link_last && link_fire))
   `BJ_ASSERT(OneReadPerCycle, $onehot0(queue_service_gnt))
   `BJ_ASSERT_KNOWN(EnqReadyKnown, enq_ready_o)
   `BJ_ASSERT_KNOWN(RspValidKnown, enq_rsp_valid_o)

@@ -55,6 +55,7 @@ module bj_mgmt
     input  bj_rx_stat_t     [    NUM_STREAMS-1:0]                                  rx_stat_i,
     input  bj_tx_stat_t     [    NUM_STREAMS-1:0]                                  tx_stat_i,
     input  bj_commit_stat_t                                                        commit_stat_i,
+    input  logic                                                                   ct_late_i,
     input  logic            [      NUM_PORTS-1:0][NUM_CLASSES-1:0]                 tail_drop_i,
     input  bj_psfp_stat_t                                                          psfp_stat_i,
     output logic                                                                   psfp_gap_o,
@@ -188,7 +189,8 @@ module bj_mgmt
       .irq_o      (irq_o),
       .cfg_o      (cfg_o),
       .time_ctl_o (time_ctl_o),
-      .time_i     (time_i)
+      .time_i     (time_i),
+      .ct_late_i  (ct_late_i)
   );
 
   bj_mgmt_table u_table (

@@ -30,7 +30,9 @@ module bj_mgmt_regs
     // Configuration and time
     output bj_cfg_t                        cfg_o,
     output bj_time_ctl_t                   time_ctl_o,
-    input  bj_time_t                       time_i
+    input  bj_time_t                       time_i,
+    // Cut-through claims refused because the decision came late
+    input  logic                           ct_late_i
 );
 
   typedef logic [AXIL_ADDR_W-1:2] word_t;
@@ -77,6 +79,7 @@ module bj_mgmt_regs
     RegQueueCellThreshold,
     RegQueueFrameThreshold,
     RegAgePeriod,
+    RegCtLateCount,
     RegTimeCtrl,
     RegTimeIncr,
     RegTimeCap,
@@ -112,6 +115,7 @@ module bj_mgmt_regs
         12'h020: sel.kind = RegReserveExp;
         12'h024: sel.kind = RegReservePre;
         12'h030: sel.kind = RegAgePeriod;
+        12'h03C: sel.kind = RegCtLateCount;
         [12'h040 : 12'h05C]: sel.kind = RegClassThreshold;
         [12'h060 : 12'h07C]: sel.kind = RegQueueCellThreshold;
         [12'h080 : 12'h09C]: sel.kind = RegQueueFrameThreshold;
@@ -157,6 +161,7 @@ module bj_mgmt_regs
   logic [NUM_IRQ-1:0] irq_status_q;
   logic [NUM_IRQ-1:0] irq_enable_q;
   logic [31:0] age_period_q;
+  logic [31:0] ct_late_count_q;
   logic [CELL_CNT_W-1:0] reserve_exp_q;
   logic [CELL_CNT_W-1:0] reserve_pre_q;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_threshold_q;
@@ -222,6 +227,7 @@ module bj_mgmt_regs
       RegQueueCellThreshold: value = 32'(queue_cell_threshold_q[sel.index[CLASS_W-1:0]]);
       RegQueueFrameThreshold: value = 32'(queue_frame_threshold_q[sel.index[CLASS_W-1:0]]);
       RegAgePeriod: value = age_period_q;
+      RegCtLateCount: value = ct_late_count_q;
       RegTimeIncr: value = 32'(time_incr_q);
       RegTimeCap: value = cap_words[sel.index[1:0]];
       RegTimeSet: value = set_words[sel.index[1:0]];
@@ -271,7 +277,7 @@ module bj_mgmt_regs
     wr_strobed = merge('0, wr_data_i, wr_strb_i);
     wr_hit_o = wr_sel.kind != RegNone;
     unique case (wr_sel.kind)
-      RegId, RegVersion, RegStatus, RegTimeCap: wr_err_o = 1'b1;
+      RegId, RegVersion, RegStatus, RegTimeCap, RegCtLateCount: wr_err_o = 1'b1;
       RegPortCtrl:
       wr_err_o = int'(wr_sel.index) >= NUM_FAST_PORTS && wr_value[CtrlSpeedLsb+:2] == SPEED_25G;
       RegTimeSet: wr_err_o = wr_sel.index == 1 && wr_value >= NS_PER_SEC;
@@ -289,6 +295,7 @@ module bj_mgmt_regs
       irq_status_q <= '0;
       irq_enable_q <= '0;
       age_period_q <= '0;
+      ct_late_count_q <= '0;
       reserve_exp_q <= ReserveReset;
       reserve_pre_q <= ReserveReset;
       class_threshold_q <= {NUM_CLASSES{CellThresholdReset}};
@@ -296,6 +303,7 @@ module bj_mgmt_regs
       queue_frame_threshold_q <= {NUM_CLASSES{FrameThresholdReset}};
     end else begin
       irq_status_q <= irq_status_q & ~irq_clear | irq_set_i;
+      ct_late_count_q <= ct_late_count_q + 32'(ct_late_i);
 
       if (wr_ok) begin
         unique case (wr_sel.kind)

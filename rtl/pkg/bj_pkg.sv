@@ -133,6 +133,8 @@ package bj_pkg;
   localparam int CT_RING_BEATS = 64;
   localparam int CT_RING_W = $clog2(CT_RING_BEATS);
   localparam int BEAT_IDX_W = 10;
+  // A claim is refused past this many beats, so the ring still holds beat 0
+  localparam int CT_CLAIM_MAX_BEATS = 48;
 
   // Register access
   localparam int AXIL_ADDR_W = 16;

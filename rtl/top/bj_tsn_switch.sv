@@ -201,6 +201,8 @@ module bj_tsn_switch
   bj_tx_stat_t [NUM_STREAMS-1:0] tx_stat;
   bj_ts_evt_t [NUM_PORTS-1:0] ts_evt;
   bj_commit_stat_t commit_stat;
+  logic ct_late;
+  bj_ct_count_t [NUM_NET_PORTS-1:0] ct_count;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_drop;
   logic [CELL_CNT_W-1:0] free_cells;
   logic [DESC_CNT_W-1:0] free_desc;
@@ -252,6 +254,7 @@ module bj_tsn_switch
       .rx_stat_i       (rx_stat),
       .tx_stat_i       (tx_stat),
       .commit_stat_i   (commit_stat),
+      .ct_late_i       (ct_late),
       .tail_drop_i     (tail_drop),
       .psfp_stat_i     (psfp_stat),
       .psfp_gap_o      (psfp_gap),
@@ -352,6 +355,10 @@ module bj_tsn_switch
 
   // Cut-through inputs of commit, from the network ports
   assign ct_prog = rx_ct_prog[NUM_NET_PORTS-1:0];
+
+  for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_ct_count
+    assign ct_count[p] = ct_prog[p].count;
+  end
 
   for (genvar p = 0; p < NUM_NET_PORTS; p++) begin : g_ct
     assign ct_enable[p]   = cfg.port[p].ct_enable;
@@ -455,7 +462,9 @@ module bj_tsn_switch
       .psfp_gate_hold_i(ct_gate_hold),
       .hdr_take_i      (ct_hdr_take),
       .hdr_head_i      (ct_hdr_head),
+      .ct_count_i      (ct_count),
       .ct_claim_o      (ct_claim),
+      .ct_late_o       (ct_late),
       .res_valid_i     (res_valid),
       .res_i           (res),
       .end_valid_i     (end_valid),

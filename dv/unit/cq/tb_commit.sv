@@ -40,7 +40,9 @@ module tb_commit;
   logic [NUM_SGATES-1:0] psfp_gate_hold_i;
   logic [NUM_NET_PORTS-1:0] hdr_take_i;
   bj_cell_t [NUM_NET_PORTS-1:0] hdr_head_i;
+  bj_ct_count_t [NUM_NET_PORTS-1:0] ct_count_i;
   bj_ct_claim_t [NUM_NET_PORTS-1:0] ct_claim_o;
+  logic ct_late_o;
 
   bj_commit dut (
       .clk_i           (clk_i),
@@ -54,7 +56,9 @@ module tb_commit;
       .psfp_gate_hold_i(psfp_gate_hold_i),
       .hdr_take_i      (hdr_take_i),
       .hdr_head_i      (hdr_head_i),
+      .ct_count_i      (ct_count_i),
       .ct_claim_o      (ct_claim_o),
+      .ct_late_o       (ct_late_o),
       .res_valid_i     (res_valid_i),
       .res_i           (res_i),
       .end_valid_i     (end_valid_i),
@@ -156,6 +160,17 @@ module tb_commit;
   int cuts_bad_end = 0;
   int cut_misses = 0;
   int psfp_held = 0;
+  int p_late = 8;
+  bit late_due = 1'b0;
+  int lates = 0;
+  int late_edges = 0;
+
+  // Express-first model of the frame choice
+  int taken[NUM_STREAMS];
+  int last_express = NUM_PORTS - 1;
+  int last_preempt = NUM_PORTS - 1;
+  int express_over_preempt = 0;
+  int preempt_grants = 0;
 
   function automatic logic [TTC_W-1:0] ttc_needed(bj_speed_e speed);
     // Wire time of 9,216 octets plus 128 ns
@@ -361,8 +376,72 @@ module tb_commit;
     for (int e = 0; e < NUM_NET_PORTS; e++) begin
       if (f.res.dest[e] && (!ct_idle_i[e] || cycle - last_fire[e] < 17)) ok = 1'b0;
     end
-    return ok;
+    return ok && !cand_late();
   endfunction
+
+  // The ring has lost the first beat of the candidate
+  function automatic bit cand_late();
+    bj_ct_count_t count;
+    count = ct_count_i[cand_stream/2];
+    return count.active && count.tag == cand_tag && int'(count.beats) > CT_CLAIM_MAX_BEATS;
+  endfunction
+
+  // Progress records in the decision cycle, often showing the candidate near the limit
+  task automatic drive_counts();
+    for (int e = 0; e < NUM_NET_PORTS; e++) begin
+      bj_ct_count_t count;
+      count = bj_ct_count_t'({$urandom, $urandom});
+      count.active = chance(95);
+      if (cand_valid && cand_stream / 2 == e && chance(80)) count.tag = cand_tag;
+      if (chance(p_late)) count.beats = BEAT_IDX_W'(CT_CLAIM_MAX_BEATS + 1 + $urandom % 200);
+      else if (chance(20)) count.beats = BEAT_IDX_W'(CT_CLAIM_MAX_BEATS - int'(chance(50)));
+      else count.beats = BEAT_IDX_W'($urandom % CT_CLAIM_MAX_BEATS);
+      ct_count_i[e] = count;
+    end
+  endtask
+
+  // A frame is taken only when it is ready in its context, and an express
+  // context goes before every preemptable one, round-robin in each group
+  task automatic check_choice();
+    int s;
+    int p;
+    bit express_ready;
+    bit preempt_ready;
+    int want;
+    if (!pol_valid_o) return;
+    s = int'(dut.grant_index);
+    p = s / 2;
+    check(s < NUM_STREAMS && taken[s] < results_sent[s] && taken[s] < ends_sent[s],
+          $sformatf("stream %0d taken before its result and end record are in", s));
+    express_ready = 1'b0;
+    preempt_ready = 1'b0;
+    for (int q = 0; q < NUM_PORTS; q++) begin
+      if (taken[2*q] < results_sent[2*q] && taken[2*q] < ends_sent[2*q]) express_ready = 1'b1;
+      if (taken[2*q+1] < results_sent[2*q+1] && taken[2*q+1] < ends_sent[2*q+1])
+        preempt_ready = 1'b1;
+    end
+    if (express_ready) begin
+      check(s % 2 == 0, $sformatf("preemptable stream %0d taken while an express frame waits", s));
+      if (preempt_ready) express_over_preempt++;
+    end
+    // Next ready context after the last one taken in the group
+    want = -1;
+    for (int k = 1; k <= NUM_PORTS && want < 0; k++) begin
+      int q;
+      int t;
+      q = ((s % 2 == 0 ? last_express : last_preempt) + k) % NUM_PORTS;
+      t = 2 * q + s % 2;
+      if (taken[t] < results_sent[t] && taken[t] < ends_sent[t] &&
+          (s % 2 == 0 || dut.preempt_open)) want = q;
+    end
+    check(want == p, $sformatf("stream %0d taken, round-robin expects port %0d", s, want));
+    if (s % 2 == 0) last_express = p;
+    else begin
+      last_preempt = p;
+      preempt_grants++;
+    end
+    taken[s]++;
+  endtask
 
 
   task automatic check_cut(int s, int k);
@@ -427,6 +506,14 @@ module tb_commit;
     cut_stat_now = cut_stat_due;
     cut_stat_due = 1'b0;
 
+    // Frame taken in this cycle
+    check_choice();
+
+    // Claims refused as late, counted one cycle after the decision
+    check(ct_late_o == late_due, $sformatf("late count pulse is %0d, expected %0d", ct_late_o,
+                                           late_due));
+    late_due = 1'b0;
+
     // Outcomes of the last cycle
     outcomes = 0;
     learn_expected = 1'b0;
@@ -486,6 +573,7 @@ module tb_commit;
     for (int e = 0; e < NUM_NET_PORTS; e++) begin
       ct_idle_i[e] = chance(p_idle) || (cut_waiting && last_enq_req.dest[e]);
     end
+    drive_counts();
     #0.2;
 
     // Claims, with the answer to a cut-through enqueue
@@ -505,8 +593,25 @@ module tb_commit;
     end
     if (cand_valid && cut_expected()) begin
       check(enq_valid_o && enq_req_o.desc.cut, "a frame that can cut through was not cut");
+      if (int'(ct_count_i[cand_stream/2].beats) == CT_CLAIM_MAX_BEATS) late_edges++;
     end else if (cand_valid && cand_static) begin
       cut_misses++;
+      // Every other condition holds, so only the ring refuses it
+      if (!cut_waiting && cand_late() && frames[cand_stream].size() != 0 &&
+          frames[cand_stream][0].res.tag == cand_tag) begin
+        bit others_ok;
+        others_ok = !last_enq_valid;
+        for (int e = 0; e < NUM_NET_PORTS; e++) begin
+          if (frames[cand_stream][0].res.dest[e] && (!ct_idle_i[e] || cycle - last_fire[e] < 17))
+            others_ok = 1'b0;
+        end
+        if (others_ok) begin
+          late_due = 1'b1;
+          lates++;
+          check(!(enq_valid_o && enq_req_o.desc.cut && enq_req_o.desc.tag == cand_tag),
+                "frame cut through after its ring lost the first beat");
+        end
+      end
     end
     if (enq_valid_o) check_enqueue();
     if (enq_valid_o && enq_ready_i) begin
@@ -591,9 +696,11 @@ module tb_commit;
     psfp_gate_hold_i = '0;
     hdr_take_i = '0;
     hdr_head_i = '0;
+    ct_count_i = '0;
     for (int e = 0; e < NUM_NET_PORTS; e++) last_fire[e] = -100;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       headers[s] = 0;
+      taken[s] = 0;
       results_sent[s] = 0;
       ends_sent[s] = 0;
       retired[s] = 0;
@@ -603,7 +710,7 @@ module tb_commit;
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
 
-    for (int phase = 0; phase < 10; phase++) begin
+    for (int phase = 0; phase < 11; phase++) begin
       case (phase)
         0: begin
           p_header = 40;
@@ -654,9 +761,9 @@ module tb_commit;
           p_enq_ready = 5;
           p_disc_ready = 5;
         end
-        8, 9: begin
+        8, 9, 10: begin
           // Sparse traffic, so egress ports are often idle for cut-through
-          p_header = phase == 8 ? 1 : 2;
+          p_header = phase == 9 ? 2 : 1;
           p_result = 90;
           p_end = 90;
           p_enq_ready = 90;
@@ -677,6 +784,8 @@ module tb_commit;
       ct_on = phase >= 4;
       p_ct_frame = phase >= 8 ? 90 : 60;
       p_idle = phase == 6 ? 60 : 90;
+      // Phase 10 makes many decisions late
+      p_late = phase == 10 ? 70 : 2;
       for (int e = 0; e < NUM_NET_PORTS; e++) begin
         ct_enable_i[e] = ct_on && chance(90);
         preempt_i[e] = NUM_CLASSES'($urandom & $urandom & $urandom);
@@ -684,7 +793,7 @@ module tb_commit;
       end
       for (int f = 0; f < NUM_FILTERS; f++) psfp_filter_hold_i[f] = chance(4);
       for (int g = 0; g < NUM_SGATES; g++) psfp_gate_hold_i[g] = chance(4);
-      repeat (phase >= 8 ? Cycles / 2 : Cycles / 8) begin
+      repeat (phase == 10 ? Cycles / 4 : phase >= 8 ? Cycles / 2 : Cycles / 8) begin
         @(negedge clk_i);
         step();
       end
@@ -715,6 +824,15 @@ module tb_commit;
           cuts, cuts_refused, cuts_multi, cuts_bad_end, cut_misses));
     check(cut_waits > 10, "no cut-through request waited for the queue manager");
     check(psfp_held > 10, $sformatf("only %0d frames held back by a filter or gate", psfp_held));
+    check(lates > 15 && late_edges > 10, $sformatf(
+          "only %0d frames refused as late, %0d cut at the limit", lates, late_edges));
+    check(express_over_preempt > 500 && preempt_grants > 1000, $sformatf(
+          "express first seen %0d times, %0d preemptable frames taken", express_over_preempt,
+          preempt_grants));
+    $display("tb_commit: %0d refused as late (%0d cut at exactly %0d beats)", lates, late_edges,
+             CT_CLAIM_MAX_BEATS);
+    $display("tb_commit: express taken first %0d times, %0d preemptable frames taken",
+             express_over_preempt, preempt_grants);
     $display("tb_commit: %0d cut through, %0d refused, %0d multi-port, %0d ending bad, %0d missed",
              cuts, cuts_refused, cuts_multi, cuts_bad_end, cut_misses);
     $display("tb_commit: %0d stored because of their filter or gate", psfp_held);

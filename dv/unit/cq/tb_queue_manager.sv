@@ -51,6 +51,7 @@ module tb_queue_manager;
   int frames[NUM_PORTS][NUM_CLASSES];
   int cells[NUM_PORTS][NUM_CLASSES];
   int frames_total = 0;
+  int cut_total = 0;
   int pop_times[$];
 
   int checks = 0;
@@ -64,6 +65,10 @@ module tb_queue_manager;
   int frame_edges = 0;
   int pool_edges = 0;
   int pops = 0;
+  int cuts = 0;
+  int cut_copies = 0;
+  int cut_refused = 0;
+  int cuts_while_linking = 0;
 
   // Answer expected for the handshake of the last cycle
   bit answer_due = 1'b0;
@@ -71,12 +76,14 @@ module tb_queue_manager;
   bit [NUM_PORTS-1:0] answer_candidates;
   bit answer_must_accept;
   bit answer_must_refuse;
+  bit answer_cut;
 
   // Traffic knobs
   bit generate_enq = 1'b0;
   int p_enq = 80;
   int p_multicast = 30;
   int p_pop = 50;
+  int p_cut = 0;
   int cells_limit = 145;
   int classes = NUM_CLASSES;
   bit pool_edge = 1'b0;
@@ -103,9 +110,10 @@ module tb_queue_manager;
 
   // Free entries: every entry holds a queued copy, is a queue's tail or is
   // free, except popped entries still on their way back (at most one per
-  // queue and only for a short while after the pop)
+  // queue and only for a short while after the pop). Cut-through copies
+  // hold no entry.
   function automatic int free_upper();
-    return NUM_DESC - NUM_QUEUES - frames_total;
+    return NUM_DESC - NUM_QUEUES - (frames_total - cut_total);
   endfunction
 
   function automatic int free_lower();
@@ -118,6 +126,11 @@ module tb_queue_manager;
     r = bj_enq_req_t'({$urandom, $urandom, $urandom, $urandom});
     r.desc.fanout = '0;
     r.desc.edit = EDIT_KEEP;
+    r.desc.cut = 1'b0;
+    if (chance(p_cut)) begin
+      new_cut_request(r);
+      return;
+    end
     r.desc.cells = FRAME_CELLS_W'(1 + $urandom % cells_limit);
     r.desc.qclass = bj_class_t'($urandom % classes);
     if (chance(p_multicast)) begin
@@ -135,17 +148,45 @@ module tb_queue_manager;
     enq_valid_i = 1'b1;
   endtask
 
+  // Cut-through request: length zero, network ports only, mostly to
+  // queues that are empty now
+  task automatic new_cut_request(bj_enq_req_t r);
+    int c;
+    r.desc.cut = 1'b1;
+    r.desc.len = '0;
+    r.desc.cells = '0;
+    r.desc.qclass = bj_class_t'($urandom % classes);
+    c = int'(r.desc.qclass);
+    r.dest = '0;
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      if (chance(frames[p][c] == 0 ? 40 : 5)) r.dest[p] = 1'b1;
+    end
+    if (r.dest == '0) r.dest = NUM_PORTS'(1 << ($urandom % NUM_NET_PORTS));
+    enq_req_i   = r;
+    enq_valid_i = 1'b1;
+  endtask
+
   // Expected answer of a handshake in this cycle
   task automatic expect_answer();
     int c;
     int n;
     c = int'(enq_req_i.desc.qclass);
     answer_req = enq_req_i;
+    answer_cut = enq_req_i.desc.cut;
     answer_candidates = '0;
+    if (answer_cut) begin
+      cuts++;
+      if (dut.link_busy) cuts_while_linking++;
+    end
     for (int p = 0; p < NUM_PORTS; p++) begin
       bit cell_ok;
       bit frame_ok;
       if (!enq_req_i.dest[p]) continue;
+      // A cut-through copy needs an empty queue
+      if (answer_cut && frames[p][c] != 0) begin
+        cut_refused++;
+        continue;
+      end
       cell_ok  = cells[p][c] + int'(enq_req_i.desc.cells) <= int'(cfg_i.queue_cell_threshold[c]);
       frame_ok = frames[p][c] + 1 <= int'(cfg_i.queue_frame_threshold[c]);
       if (cells[p][c] + int'(enq_req_i.desc.cells) == int'(cfg_i.queue_cell_threshold[c]))
@@ -156,8 +197,8 @@ module tb_queue_manager;
       answer_candidates[p] = cell_ok && frame_ok;
     end
     n = ones(answer_candidates);
-    answer_must_accept = n <= free_lower();
-    answer_must_refuse = n > free_upper();
+    answer_must_accept = answer_cut || n <= free_lower();
+    answer_must_refuse = !answer_cut && n > free_upper();
     if (n != 0 && n == free_upper()) pool_edges++;
     if (answer_must_refuse) pool_drops++;
     answer_due = 1'b1;
@@ -196,6 +237,13 @@ module tb_queue_manager;
       cells[p][c] += int'(d.cells);
       frames_total++;
       copies++;
+      if (answer_cut) begin
+        // Straight into the head cache, in the cycle of the handshake
+        check(head_valid_o[p][c] && head_desc_o[p][c] == d, $sformatf(
+              "cut-through copy not at the head of queue %0d.%0d after its handshake", p, c));
+        cut_total++;
+        cut_copies++;
+      end
     end
   endtask
 
@@ -240,6 +288,9 @@ module tb_queue_manager;
 
     // Enqueue, held until ready
     if (!request_held && generate_enq && chance(p_enq)) new_request();
+    if (enq_valid_i && enq_req_i.desc.cut) begin
+      check(enq_ready_o, "cut-through request not taken at once");
+    end
     if (enq_valid_i && enq_ready_o) begin
       expect_answer();
       request_held = 1'b0;
@@ -260,7 +311,8 @@ module tb_queue_manager;
           cells[p][c] -= int'(head_desc_o[p][c].cells);
           frames_total--;
           pops++;
-          pop_times.push_back(cycle);
+          if (head_desc_o[p][c].cut) cut_total--;
+          else pop_times.push_back(cycle);
         end else if (!head_valid_o[p][c] && chance(5)) begin
           // A pop without a head must be ignored
           pop_i[p][c] = 1'b1;
@@ -340,11 +392,13 @@ module tb_queue_manager;
       cells_limit = phase % 2 == 1 ? 6 : 145;
       classes = phase % 2 == 1 ? 2 : NUM_CLASSES;
       if (phase % 2 == 1) p_pop = 1;
+      p_cut = phase >= 2 ? 10 * phase : 0;
       run(5000);
     end
     drain_and_check();
 
     // Fill the pool with unicast frames at one per cycle
+    p_cut = 0;
     set_thresholds(1'b1);
     p_pop = 0;
     p_multicast = 0;
@@ -384,11 +438,25 @@ module tb_queue_manager;
     run(10000);
     drain_and_check();
 
+    // Broadcast being linked while cut-through frames come in, with quick pops
+    set_thresholds(1'b1);
+    p_multicast = 100;
+    p_enq = 100;
+    p_pop = 80;
+    p_cut = 50;
+    generate_enq = 1'b1;
+    run(10000);
+    drain_and_check();
+
     $display("tb_queue_manager: %0d enqueues, %0d copies, %0d pops", enqueues, copies, pops);
     $display("tb_queue_manager: refused copies %0d on cells, %0d on frames, %0d frames on the pool",
              cell_drops, frame_drops, pool_drops);
     $display("tb_queue_manager: threshold edges %0d cells, %0d frames, %0d pool", cell_edges,
              frame_edges, pool_edges);
+    $display("tb_queue_manager: %0d cut-through frames, %0d copies, %0d copies to busy queues, %0d taken while linking",
+             cuts, cut_copies, cut_refused, cuts_while_linking);
+    check(cuts > 1000 && cut_copies > 1000 && cut_refused > 100 && cuts_while_linking > 200,
+          "too few cut-through enqueues");
     check(cell_drops > 100 && frame_drops > 100 && pool_drops > 20, "too few tail drops");
     check(cell_edges > 10 && frame_edges > 10 && pool_edges > 0, "threshold edges not reached");
     $display("PASS tb_queue_manager: %0d checks", checks);
