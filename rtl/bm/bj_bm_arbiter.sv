@@ -166,7 +166,7 @@ module bj_bm_arbiter #(
   // Cycles left before the next write slot can be stolen
   always_comb begin
     gap_d = gap_q;
-    if (steal) gap_d = GapW'(STEAL_GAP - 1);
+    if (steal) gap_d = GapW'(StealHold);
     else if (gap_q != '0) gap_d = gap_q - 1'b1;
   end
 
