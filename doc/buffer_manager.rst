@@ -82,24 +82,23 @@ every cycle half the banks take writes first. The order in a slot is:
    * - Read slot
      - reads, then writes and discards
 
-Among the reads express goes first, except that when a read grant goes to an
-express reader while a preemptable read waits, the next read grant is owed to
-the preemptable group. Under load the two read groups therefore alternate.
-Every slot is used when anything is waiting.
-
 A transmit side marks its read urgent (``rd_urgent_i``) while it is close to
-running dry (the rule is in the next section). Inside each read group the
-urgent reads go first, round-robin among themselves. The group's own
-round-robin pointer does not move on those grants, so a read that is passed
-over keeps its place. The owed grant of the preemptable group counts only
-when the preemptable group has an urgent read or the express group has none,
-so an urgent express read is never held back for a preemptable read that is
-not urgent, and no read that is not urgent is ever granted ahead of an urgent
-one.
+running dry (the rule is in the next section). Urgent reads go ahead of
+every other read, whichever group they belong to, and they share one
+round-robin over the nine ports. The two sides of a port use the same place
+in it, because only the side on the wire may be urgent, so at most nine
+reads are urgent at a bank. Among the reads that are not urgent express
+goes first, except that when a read grant goes to an express reader while a
+preemptable read waits, the next such grant is owed to the preemptable group.
+Under load the two read groups therefore alternate. Urgent grants don't move
+the pointers of the two read groups or the owed grant, so a read that is
+passed over keeps its place. Every slot is used when anything is waiting.
 
-An urgent read may also take a write slot while writes wait, but a bank
-allows that only once every 16 cycles (``STEAL_GAP`` of ``bj_bm_arbiter``).
-After a stolen slot the next seven write slots of the bank go to the writes.
+Urgent reads may also take write slots while writes wait. They do that in
+bursts of up to four stolen slots (``STEAL_MAX``), and a bank starts a new
+burst only after 50 cycles without a steal (``STEAL_WINDOW``), so no 49
+cycles of a bank ever hold more than four stolen slots. A burst of four is
+enough to serve nine urgent reads that arrive together in at most 10 cycles.
 
 That gives these bounds, counted in cycles that a request is held without a
 grant, for every requester of every group aiming at one bank:
@@ -111,38 +110,42 @@ grant, for every requester of every group aiming at one bank:
      - Longest wait
      - Why
    * - Write, discard op
-     - 47 cycles
-     - 20 others and at most 3 stolen slots, one write slot every 2 cycles,
+     - 49 cycles
+     - 20 others and at most 4 stolen slots, one write slot every 2 cycles,
        plus the phase
-   * - Express or preemptable read
+   * - Urgent read, no steal at the bank in the 50 cycles before it
+     - 9 cycles
+     - 8 other ports, four of them in stolen write slots, plus one write slot
+   * - Urgent read
+     - 17 cycles
+     - 8 other ports, one read slot every 2 cycles, plus the phase
+   * - Express or preemptable read, no urgent read
      - 35 cycles
      - 8 of its own group and 9 of the other, one read slot every 2 cycles,
        plus the phase
-   * - Express read, no preemptable read waiting
+   * - Express read, no preemptable or urgent read
      - 17 cycles
      - 8 others, read slots only
-   * - Express read, only express reads waiting
+   * - Express read, only express reads and none urgent
      - 8 cycles
      - 8 others
-   * - Urgent read
-     - 35 cycles
-     - 8 urgent reads of its own group and 9 of the other, one read slot
-       every 2 cycles, plus the phase
 
 The ``bank_arbiter`` job of ``make formal`` proves every bound of the table
 at full size.
 
 The write bound counts the write slots a waiting write can see. It needs the
-20 others and itself, and among those 21 + S slots at most one in eight is
-stolen, so S = 3 and the wait is 2 x (20 + 3) + 1 = 47 cycles. A stolen slot
-only adds slots for reads, so the read bounds are the same as without it.
+20 others and itself, and at most four of the slots are stolen, so the wait
+is 2 x (20 + 4) + 1 = 49 cycles. That holds ``tready`` low for 50 cycles,
+which is 488 octets at 25 Gb/s. With the 16-octet beat in flight that still
+fits the 512-octet MAC receive FIFO, while a fifth stolen slot (51 cycles,
+508 octets) would not.
 
-A read that is not urgent keeps the 35-cycle bound while no urgent read of
-its group arrives. Urgent reads of its own group can pass it, so its hard
-bound grows by 2 cycles for every urgent read of that group granted at the
-bank while it waits. Because a side is urgent only until it has two rows in
-hand, that is a few reads per frame start and side, and in the storms of the
-unit testbench no read waits more than 15 cycles.
+A read that is not urgent keeps the 35-cycle bound while no urgent read
+arrives. Urgent reads can pass it, so its hard bound grows by up to 2 cycles
+for every urgent read granted at the bank while it waits. Because a side is
+urgent only until it has two rows in hand, that is a few reads per frame
+start and side, and in the storms of the unit testbench no read waits more
+than 15 cycles.
 
 The old scheme gave express 3 slots in 4 and let 30 low requesters share the
 fourth, which bounded them at 119 cycles. A fixed rotation with a slot per
@@ -150,56 +153,76 @@ requester would give 38 cycles to everybody, and read priority alone would
 leave writes unbounded while readers refill. We chose the alternation because
 it bounds the writes hard at a figure a MAC FIFO can cover and still lets
 reads use every slot the writes leave idle, which at line rate is most of
-them. The stolen write slots cost 6 cycles of that bound (48 cycles of
-``tready`` low, 469 octets at 25 Gb/s, inside the 512-octet MAC receive
-FIFO). A gap of 16 cycles is the shortest that keeps the bound under 50
-cycles. A gap of 12 would give 51 cycles, which leaves no room in the FIFO
-for the beat in flight.
+them.
 
 The bounds above hold for a burst that aims every requester at one bank. They
 do not repeat from cell to cell, because the allocator hands out the cells of
 a context in bank order, so the cells of a frame sit in consecutive banks and a
 convoy that met in bank b reaches bank b + 1 one by one. At line rate the load
-is about 1.3 writes and 1.3 reads per cycle over eight banks, and the storms
-of the unit testbench see waits of at most 16 cycles.
+is about 1.3 writes and 1.3 reads per cycle over eight banks.
 
-Transmit read-ahead
--------------------
+Transmit read bounds
+--------------------
 
-A reader keeps two reads in flight (a row gives the address two cells ahead)
-and buffers eight rows. Eight rows are 52 cycles of 25 Gb/s traffic, which
-covers one 35-cycle wait plus the 4-cycle round trip with two rows to spare.
-Waits at the bound don't follow each other at line rate, because the cells of
-a frame sit in consecutive banks, but that is an argument from the load and
-not a proof.
+A 64-octet cell lasts 6.55 cycles at 25 Gb/s. A reader keeps two reads in
+flight, because a row gives the address two cells ahead, so the turnaround of
+a read must stay under the 13.1 cycles of two cells. The turnaround counts the
+cycle in which the read is loaded into the reader's request register, its
+wait at the bank and the 3 cycles from the grant to the row:
 
-At frame start the reader has no lead. The two staged cells last 13.1 cycles
-at 25 Gb/s. Cell 2 is asked for two cycles after the start and comes back
-three cycles after its grant, so its bank wait must stay within 8 cycles.
-``bj_tx_reader`` works towards that with two rules:
+.. list-table::
+   :header-rows: 1
 
-* ``rd_urgent`` is high while the frame still has reads to grant and the
-  rows in the reader's FIFO plus its granted frame reads not yet returned are
-  fewer than two. The flag is registered and covers whatever sits in the
-  request register, so a staging read that holds the register at frame start
-  is served early too.
-* No staging read is loaded in the cycle the frame starts, so cell 2 finds the
-  request register free one cycle later.
+   * - Case
+     - Turnaround
+     - Two cells at 25 Gb/s
+   * - Urgent, full steal budget
+     - 1 + 9 + 3 = 13 cycles
+     - 13.1 cycles
+   * - Urgent, budget spent
+     - 1 + 17 + 3 = 21 cycles
+     - 13.1 cycles
+   * - Before this change (18 urgent, read slots only)
+     - 2 + 35 + 3 = 40 cycles
+     - 13.1 cycles
 
-An urgent read is never passed by a read that is not urgent, so its wait
-depends only on the other urgent reads at its bank. With k of them it is
-granted within 2k + 1 cycles, and sooner when it takes a stolen write slot.
-Cell 2 of a 25 Gb/s side is therefore on time whenever at most three other
-sides flag urgent reads at that bank during its wait, and four when the bank
-can give it a stolen slot. Four 25 Gb/s ports that start frames in the same cycle with cell 2 in
-one bank are within that. The rule doesn't cover every alignment, because
-up to 17 sides can be urgent at once and the allocator decides where cell 2
-lies. A hard bound for any alignment would need staging that covers the
-35-cycle read bound (about six cells a class entry at 25 Gb/s, three times
-the staging RAM) or more stolen slots, which would push the write bound past
-the MAC receive FIFO. We chose the stolen slot because it fixes the aligned
-start of the fast ports, which is the case that failed, at a cost of 6 cycles
-of write bound.
+``bj_tx_reader`` keeps to the first row of the table with these rules:
+
+* The read of cell 2 is loaded in the cycle the frame starts, from the
+  staged ``next1``. If a staging read still waits in the request register it
+  moves to a parked register and goes out again after the frame reads, so a
+  start never waits for two grants in a row. The bank sees the request
+  change without a grant, which is harmless because the arbiter keeps no
+  state for a request it has not granted.
+* Every later frame read is loaded in the cycle the row that names it
+  returns (its ``next2`` goes straight into the request register).
+* ``rd_urgent`` is high while the frame has reads left and the rows in the
+  reader's FIFO plus its granted frame reads not yet returned are fewer than
+  two. It is registered from the next cycle's state, so it is high together
+  with the read it covers.
+* ``bj_tx_adapter`` passes the flag on only while its side has a frame in
+  flight, and holds back the preemptable side's flag while an express frame
+  is in flight. At most nine sides are therefore urgent.
+
+At a frame start cells 0 and 1 come from staging and last 13.1 cycles at
+25 Gb/s. Cell 2 is loaded in the start cycle, waits at most 9 cycles and is
+back 3 cycles after its grant, 13 cycles after the start. Cell 3 follows the
+same way from the cycle cell 2 is granted. A frame whose sides all started
+together meets again only in the bank of cell 2, because the next cells lie
+in the next banks and the convoy leaves each bank one side per cycle. Eight
+rows of read-ahead (52 cycles at 25 Gb/s) cover the rest of the frame.
+
+The full-budget bound needs the bank to have stolen no write slot in the 50
+cycles before the urgent reads arrive. A side reads a bank once every eight
+cells, which is 52 cycles at 25 Gb/s, so the sides of one convoy come back to
+a bank after its budget has recovered. The argument fails when the cells of
+a frame do not lie in consecutive banks, which happens when banks run out of
+free cells and the allocator skips them. Waits then fall back to the
+17-cycle bound, and a side can run dry. We kept two-ahead pointers and two
+staged cells because the convoy case is the one that failed and the rule
+above fixes it at a cost of 2 cycles of write bound. A hard bound for
+every placement of cells would need four addresses ahead in every row and
+four staged cells, which doubles the staging RAM.
 
 The cut-through reader shares the express read stream of its port
 (``bj_tx_ct_rdmux``) and flags nothing itself. While the side reader of that
@@ -359,8 +382,11 @@ All three are registered. At idle with no frame in the buffer,
 Assertions
 ----------
 
-The unit asserts handshake stability on every interface, one op per bank and
-cycle, write slots kept for writes except the spaced urgent steals, the owed read served, read counts that never pass the fanout, counters that never go negative,
+The unit asserts handshake stability on every interface (a read request may
+change while it waits, but it is never withdrawn), one op per bank and cycle,
+write slots kept for writes except the budgeted urgent steals, urgent reads
+first, the owed read served, read counts that never pass the fanout, counters
+that never go negative,
 and, with ``BJ_ASSERT_ON``, a debug bitmap of free cells that catches a double
 free and a write, read or allocation of a cell in the wrong state.
 
@@ -397,8 +423,10 @@ at 10 Gb/s, and 25 Gb/s with 1 Gb/s) and once with broadcast only.
      - 15
      - 97 octets
 
-In the aligned runs the readers also model the two transmit rules of the
-read-ahead section (the urgent flag and no staging read in a start cycle).
+In the aligned runs the readers also model the rules of the transmit read
+bounds section: cell 2 issued in the start cycle with a waiting staging read
+parked, each later read issued as the row naming it returns, the urgent flag,
+and one side per port on the wire.
 ``tb_bm_storm`` runs four storm sets in a row with new size and side
 sequences and fails on any late transmit cell. It passes with seeds 1 to 6:
 

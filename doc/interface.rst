@@ -155,15 +155,15 @@ it is the octets up to the end of the last cell written, so the rest of the
 frame is not counted.
 
 ``tready`` is low only before ``INIT_DONE`` and for short waits: a cell write
-waiting for its bank (at most 47 cycles, which holds ``tready`` low for at
-most 48), a pre-allocated cell (at most 27 cycles while the buffer is not
+waiting for its bank (at most 49 cycles, which holds ``tready`` low for at
+most 50), a pre-allocated cell (at most 27 cycles while the buffer is not
 dry for the context) and a place in the context's header FIFO. A header of
 either context waits at most 18 cycles for the forwarding pipeline, and a
 4-deep header FIFO can't fill in that time with frames of 64 octets or more,
 so no context waits for a header place. The 27-cycle bound holds while every
 reserve fits in the buffer, that is while 9 x (``ADM_RESERVE_EXP`` +
 ``ADM_RESERVE_PRE``) + 64 is at most 16,384. A MAC that keeps receiving while
-``tready`` is low must buffer 48 cycles of its line rate, and a receive FIFO
+``tready`` is low must buffer 50 cycles of its line rate, and a receive FIFO
 of the following size is enough:
 
 .. list-table::
@@ -176,9 +176,9 @@ of the following size is enough:
    * - 10 Gb/s or less
      - 256 octets
 
-48 cycles at 25 Gb/s are 469 octets, and the rest of the 512 covers the beat
-in flight. At 10 Gb/s the same wait is 188 octets. The management port has no wire behind it, so its host simply
-holds ``tvalid``.
+50 cycles at 25 Gb/s are 488 octets, and the rest of the 512 covers the beat
+in flight. At 10 Gb/s the same wait is 195 octets. The management port has
+no wire behind it, so its host simply holds ``tvalid``.
 
 On transmit, a MAC that takes the beats of a frame at its line rate (one
 128-bit beat every 1.64 cycles at 25 Gb/s and every 4.1 cycles at 10 Gb/s)
@@ -186,13 +186,31 @@ never finds ``tvalid`` low between the first and the last beat of a frame,
 whatever the other ports and sides do. The same holds for the management port
 at one 64-bit beat per cycle. A MAC may take beats faster than its line rate,
 and ``tvalid`` can then drop in the middle of a frame, but never for longer
-than the time the MAC has gained. Inside the switch, each transmit side
-flags its cell read urgent to the buffer manager while its frame has fewer
-than two cells read ahead. Urgent reads are served first in their bank, and
-one in 16 cycles may take a write slot (``doc/buffer_manager.rst``). The
-first frame read after a frame start is on time when at most three other
-sides are urgent at its bank during its wait, which covers the four 25 Gb/s
-ports starting frames together. A worse alignment is not bounded yet.
+than the time the MAC has gained.
+
+Inside the switch this rests on the read bound of the buffer manager. A
+64-octet cell lasts 6.55 cycles on a 25 Gb/s wire, and a transmit side keeps
+two reads in flight, so the turnaround of a read (the cycle it is issued, its
+wait for the bank, and the 3 cycles to the returned row) must stay under the
+13.1 cycles of two cells. Each side flags its read urgent while the side is
+on the wire, its frame still has reads to issue and it holds fewer than two
+rows of the frame (read back or granted). The preemptable side of a port
+flags nothing while an express frame is in flight, so at most nine sides are
+urgent. An urgent read goes ahead of every other request at its bank, in a
+write slot too as long as the bank has not given four write slots to urgent
+reads in the last 50 cycles. It then waits at most 9 cycles, and the
+turnaround is at most 13. Without those write slots the wait is at most 17
+cycles, which happens only when nine sides meet at one bank twice within 50
+cycles.
+
+At a frame start cells 0 and 1 come from staging and the read of cell 2 is
+issued in the start cycle, ahead of any staging read that is still waiting.
+Its row is back within 13 cycles of the start, about 4 cycles before the
+first beat of cell 2 is due at 25 Gb/s. Every later read is issued in the cycle the row that
+names it returns. The bound holds for any alignment of the sides as long as
+the cells of a frame lie in consecutive banks, which the buffer manager
+ensures while every bank has free cells. When banks run empty a frame can
+collect several cells in one bank, and the 17-cycle wait then applies.
 
 Management port
 ---------------
@@ -822,13 +840,30 @@ port ``p`` has a reserve (``ADM_RESERVE_EXP`` or ``ADM_RESERVE_PRE``). A frame
 of class ``c`` is admitted when the context's charged cells are below its
 reserve, or when all of these hold: the port's charged cells are below
 ``PORT_ADM_THRESHOLD``, the port's cells of class ``c`` are below
-``CLASS_THRESHOLD[c]``, and the shared pool has a free cell. The shared pool is
-the free cells less the unused part of every reserve. Cells are charged as
-they are written and released when the last copy has read them or the frame is
-discarded. A frame admitted under its reserve can't run out of cells. The
-counts used at the first beat may lag by a few cycles, and frames already
-admitted keep going, so the counts can pass a threshold by the frames in
-flight (at most one per context).
+``CLASS_THRESHOLD[c]``, the shared pool has a free cell, and the fill pool
+holds more than ``ADM_HEADROOM`` + 64 cells. The shared pool is the free cells
+less the unused part of every reserve. The fill pool counts only the free
+cells that no context holds ahead, less the part of every reserve that the
+context's charged and held cells don't cover. The 64 cells are the margin the
+pre-allocation keeps for itself. Cells are charged as they are written and
+released when the last copy has read them or the frame is discarded. A frame
+admitted under its reserve can't run out of cells. The counts used at the
+first beat may lag by a few cycles, and frames already admitted keep going,
+so the counts can pass a threshold by the frames in flight (at most one per
+context).
+
+The headroom keeps room for the frames that are already being received.
+With the default of 432 cells (one 1,518-octet frame of 24 cells for each of
+the 18 receive contexts) a frame of up to 1,518 octets that was admitted
+from the shared pool always finds its cells, so under overload frames are
+refused whole at their first beat (``RX_DROP_ADMISSION``) instead of being
+truncated (``RX_ERR_TRUNC``). A longer frame can still run the buffer dry
+and be truncated. For example, when two ports send 1,518-octet frames at line
+rate into one egress, the buffer fills until the fill pool is down to 496
+cells (432 + 64), and from then on a frame is admitted from the shared pool
+only when the egress has sent enough to lift the fill pool above that
+again. The reduced build has 2,048 cells
+and a default headroom of 54.
 
 After commit, each copy of a frame is offered to queue (egress port, class).
 The copy is dropped (``TAIL_DROP[c]`` of the egress port) when the queue would
@@ -1982,6 +2017,12 @@ Global registers
      - RW
      - 128
      - [14:0] cells reserved for each preemptable context
+   * - 0x0038
+     - ``ADM_HEADROOM``
+     - RW
+     - 432
+     - [14:0] cells the fill pool must hold beyond its margin to admit a
+       frame from the shared pool
    * - 0x0028
      - ``FREE_CELLS``
      - RO

@@ -783,19 +783,23 @@ error fails the target.
      - ``bj_bm_arbiter``, full size (9 express, 9 preemptable, 21 write and
        discard requesters)
      - With requests held until granted, slots alternating from either phase
-       and the urgent flags free, no write or discard op waits more than 47
-       cycles (urgent reads may take one write slot in 16). A read that stays
-       urgent while it waits, or that sees no urgent read, waits at most 35
-       cycles. Such an express read waits at most 17 cycles while no
-       preemptable read is raised, and 8 while only express reads are. These
-       are the bounds of ``doc/buffer_manager.rst``. The harness counts the
-       wait of one requester per group, chosen freely at reset and then held,
-       which covers every requester and keeps the state small enough for PDR
-       to finish in under a minute on one core. A read that is not urgent
-       while others are has no bound, and the proof states none. Each bound
-       lowered by one cycle fails, and so does the arbiter with a steal gap
-       counter that never reloads (write bound, at step 52). A read that stays
-       urgent also meets 34 cycles, which the harness does not assert.
+       and the urgent flags free except that the two sides of a port are
+       never urgent together, no write or discard op waits more than 49
+       cycles (urgent reads may take at most four write slots in 49 cycles).
+       A read that sees no urgent read waits at most 35 cycles, an express
+       one at most 17 while no preemptable read is raised, and 8 while only
+       express reads are. A read that stays urgent waits at most 17 cycles.
+       These are the bounds of ``doc/buffer_manager.rst``. The harness counts
+       the wait of one requester per group, chosen freely at reset and then
+       held, which covers every requester and keeps the state small enough
+       for PDR. A read that is not urgent while others are has no bound, and
+       the proof states none.
+   * - ``bank_arbiter_urgent``
+     - Same harness with ``BJ_FV_URGENT``
+     - A read that stays urgent, raised when the bank has stolen no write
+       slot in the 50 cycles before, waits at most 9 cycles (RV2). The bound
+       lowered to 8 fails, and so does the arbiter that steals only once its
+       budget is spent (planted fault M81).
    * - ``fwd_arbiter``
      - ``bj_fwd_arbiter``, all 18 receive contexts
      - With headers held until taken, no header of an express or a

@@ -21,6 +21,7 @@ package bj_tb_pkg;
   localparam int REG_IRQ_ENABLE = 16'h0010;
   localparam int REG_ADM_RESERVE_EXP = 16'h0020;
   localparam int REG_ADM_RESERVE_PRE = 16'h0024;
+  localparam int REG_ADM_HEADROOM = 16'h0038;
   localparam int REG_FREE_CELLS = 16'h0028;
   localparam int REG_FREE_DESC = 16'h002C;
   localparam int REG_CLASS_THRESHOLD = 16'h0040;
@@ -718,6 +719,7 @@ package bj_tb_pkg;
       regs[REG_IRQ_ENABLE] = 0;
       regs[REG_ADM_RESERVE_EXP] = NUM_CELLS / 128;
       regs[REG_ADM_RESERVE_PRE] = NUM_CELLS / 128;
+      regs[REG_ADM_HEADROOM] = NUM_CELLS * 27 / 1024;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         regs[REG_CLASS_THRESHOLD+4*c] = NUM_CELLS;
         regs[REG_QUEUE_CELL_THRESHOLD+4*c] = NUM_CELLS;
@@ -821,6 +823,11 @@ package bj_tb_pkg;
         REG_ADM_RESERVE_EXP, REG_ADM_RESERVE_PRE: begin
           mask = 32'h7FFF;
           rst  = NUM_CELLS / 128;
+          return REG_RW;
+        end
+        REG_ADM_HEADROOM: begin
+          mask = 32'h7FFF;
+          rst  = NUM_CELLS * 27 / 1024;
           return REG_RW;
         end
         REG_TIME_CTRL: begin

@@ -2,7 +2,9 @@
 // its port and the frame's admission class, and every free credits it back to
 // the stream and class the op names. Two pools are derived in a short pipeline:
 // the admission pool behind adm_ok, and the fill pool that also counts
-// cells held or waiting in pre-allocation FIFOs and gates the allocator.
+// cells held or waiting in pre-allocation FIFOs and gates the allocator. A
+// frame taken from the shared pool also needs the fill pool to hold the
+// headroom, so under overload frames are refused whole instead of cut.
 
 `include "bj_assert.svh"
 
@@ -69,7 +71,7 @@ module bj_bm_admission
   sum_t [NumGroups-1:0] adm_group_q, fill_group_q;
   sum_t free_total_q, bank_free2_q, free_total2_q, bank_free3_q;
   sum_t adm_unused_sum_q, fill_unused_sum_q;
-  logic adm_pool_q, fill_pool_q;
+  logic adm_pool_q, fill_pool_q, headroom_q;
   count_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] class_used2_q, class_used3_q;
   count_t [NUM_PORTS-1:0] port_used2_q, port_used3_q;
   logic [NUM_STREAMS-1:0][NUM_CLASSES-1:0] adm_ok_q;
@@ -238,19 +240,21 @@ module bj_bm_admission
     if (!rst_ni) begin
       adm_pool_q  <= 1'b0;
       fill_pool_q <= 1'b0;
+      headroom_q  <= 1'b0;
       adm_ok_q    <= '0;
       entitled_q  <= '0;
       dry_q       <= '0;
     end else begin
-      adm_pool_q  <= free_total2_q > adm_unused_sum_q;
+      adm_pool_q <= free_total2_q > adm_unused_sum_q;
       fill_pool_q <= bank_free3_q > fill_unused_sum_q + sum_t'(FillMargin);
+      headroom_q <= bank_free3_q > fill_unused_sum_q + sum_t'(FillMargin) + sum_t'(cfg_i.adm_headroom);
       for (int s = 0; s < NUM_STREAMS; s++) begin
         int p;
         p = s / NUM_SIDES;
         for (int c = 0; c < NUM_CLASSES; c++) begin
           adm_ok_q[s][c] <= adm_under3_q[s] ||
               (port_used3_q[p] < cfg_i.port[p].adm_threshold &&
-               class_used3_q[p][c] < cfg_i.class_threshold[c] && adm_pool_q);
+               class_used3_q[p][c] < cfg_i.class_threshold[c] && adm_pool_q && headroom_q);
         end
         entitled_q[s] <= own_under[s] || fill_pool_q;
         dry_q[s] <= !own_under[s] && !fill_pool_q;
@@ -282,5 +286,6 @@ module bj_bm_admission
     end
   end
   `BJ_ASSERT(AdmFreeInRange, 32'(free_total_q) <= NUM_CELLS)
+  `BJ_ASSERT(AdmHeadroomInPool, headroom_q |-> fill_pool_q)
 
 endmodule

@@ -40,6 +40,9 @@ module bj_mgmt_regs
   localparam logic [31:0] IdValue = 32'h424A_5453;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
   localparam logic [CELL_CNT_W-1:0] ReserveReset = CELL_CNT_W'(NUM_CELLS / 128);
+  // One 1,518-octet frame (24 cells) per context at full size, 432 cells of
+  // 16,384, scaled with the buffer in the reduced build (54 of 2,048)
+  localparam logic [CELL_CNT_W-1:0] HeadroomReset = CELL_CNT_W'(NUM_CELLS * 27 / 1024);
   localparam logic [CELL_CNT_W-1:0] CellThresholdReset = CELL_CNT_W'(NUM_CELLS);
   localparam logic [DESC_CNT_W-1:0] FrameThresholdReset = DESC_CNT_W'(NUM_DESC);
   localparam logic [23:0] TimeIncrReset = 24'h03_2000;
@@ -73,6 +76,7 @@ module bj_mgmt_regs
     RegIrqEnable,
     RegReserveExp,
     RegReservePre,
+    RegAdmHeadroom,
     RegClassThreshold,
     RegQueueCellThreshold,
     RegQueueFrameThreshold,
@@ -112,6 +116,7 @@ module bj_mgmt_regs
         12'h020: sel.kind = RegReserveExp;
         12'h024: sel.kind = RegReservePre;
         12'h030: sel.kind = RegAgePeriod;
+        12'h038: sel.kind = RegAdmHeadroom;
         [12'h040 : 12'h05C]: sel.kind = RegClassThreshold;
         [12'h060 : 12'h07C]: sel.kind = RegQueueCellThreshold;
         [12'h080 : 12'h09C]: sel.kind = RegQueueFrameThreshold;
@@ -159,6 +164,7 @@ module bj_mgmt_regs
   logic [31:0] age_period_q;
   logic [CELL_CNT_W-1:0] reserve_exp_q;
   logic [CELL_CNT_W-1:0] reserve_pre_q;
+  logic [CELL_CNT_W-1:0] adm_headroom_q;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_threshold_q;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] queue_cell_threshold_q;
   logic [NUM_CLASSES-1:0][DESC_CNT_W-1:0] queue_frame_threshold_q;
@@ -218,6 +224,7 @@ module bj_mgmt_regs
       RegIrqEnable: value = 32'(irq_enable_q);
       RegReserveExp: value = 32'(reserve_exp_q);
       RegReservePre: value = 32'(reserve_pre_q);
+      RegAdmHeadroom: value = 32'(adm_headroom_q);
       RegClassThreshold: value = 32'(class_threshold_q[sel.index[CLASS_W-1:0]]);
       RegQueueCellThreshold: value = 32'(queue_cell_threshold_q[sel.index[CLASS_W-1:0]]);
       RegQueueFrameThreshold: value = 32'(queue_frame_threshold_q[sel.index[CLASS_W-1:0]]);
@@ -291,6 +298,7 @@ module bj_mgmt_regs
       age_period_q <= '0;
       reserve_exp_q <= ReserveReset;
       reserve_pre_q <= ReserveReset;
+      adm_headroom_q <= HeadroomReset;
       class_threshold_q <= {NUM_CLASSES{CellThresholdReset}};
       queue_cell_threshold_q <= {NUM_CLASSES{CellThresholdReset}};
       queue_frame_threshold_q <= {NUM_CLASSES{FrameThresholdReset}};
@@ -303,6 +311,7 @@ module bj_mgmt_regs
           RegAgePeriod: age_period_q <= wr_value;
           RegReserveExp: reserve_exp_q <= wr_value[CELL_CNT_W-1:0];
           RegReservePre: reserve_pre_q <= wr_value[CELL_CNT_W-1:0];
+          RegAdmHeadroom: adm_headroom_q <= wr_value[CELL_CNT_W-1:0];
           RegClassThreshold:
           class_threshold_q[wr_sel.index[CLASS_W-1:0]] <= wr_value[CELL_CNT_W-1:0];
           RegQueueCellThreshold:
@@ -445,6 +454,7 @@ module bj_mgmt_regs
     cfg_o.age_period = age_period_q;
     cfg_o.reserve_exp = reserve_exp_q;
     cfg_o.reserve_pre = reserve_pre_q;
+    cfg_o.adm_headroom = adm_headroom_q;
     cfg_o.class_threshold = class_threshold_q;
     cfg_o.queue_cell_threshold = queue_cell_threshold_q;
     cfg_o.queue_frame_threshold = queue_frame_threshold_q;

@@ -469,6 +469,7 @@ package bj_pkg;
     bj_port_cfg_t [NUM_PORTS-1:0]           port;
     logic [CELL_CNT_W-1:0]                  reserve_exp;
     logic [CELL_CNT_W-1:0]                  reserve_pre;
+    logic [CELL_CNT_W-1:0]                  adm_headroom;
     logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_threshold;
     logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] queue_cell_threshold;
     logic [NUM_CLASSES-1:0][DESC_CNT_W-1:0] queue_frame_threshold;

@@ -127,6 +127,7 @@ module bj_tx_adapter
   logic [NUM_SIDES-1:0] ed_head_err;
   logic [NUM_SIDES-1:0] ed_end_valid;
   logic [NUM_SIDES-1:0] fetch_ready;
+  logic [NUM_SIDES-1:0] side_urgent;
 
   assign block_first[SIDE_EXP] = 1'b0;
   assign block_first[SIDE_PRE] = hold_req_i;
@@ -184,7 +185,7 @@ module bj_tx_adapter
         .rd_valid_o       (side_rd_valid[s]),
         .rd_ready_i       (side_rd_ready[s]),
         .rd_req_o         (side_rd_req[s]),
-        .rd_urgent_o      (rd_urgent_o[s]),
+        .rd_urgent_o      (side_urgent[s]),
         .rd_rsp_valid_i   (side_rsp_valid[s]),
         .rd_rsp_row_i     (rd_rsp_row_i[s]),
         .cell_valid_o     (cell_valid[s]),
@@ -287,6 +288,16 @@ module bj_tx_adapter
     `BJ_ASSERT(AdapterTailBusy, tail[s] |-> busy_q[s])
     `BJ_ASSERT(AdapterDoneBusy, done[s] |-> busy_q[s])
   end
+
+  // Only the side on the wire may be urgent, and the preemptable side is held
+  // back while an express frame is in flight, so a bank sees at most one
+  // urgent reader per port. A side can still be reading after its last beat
+  // (a pop shortens the frame), and those reads are no longer urgent.
+  assign rd_urgent_o[SIDE_EXP] = side_urgent[SIDE_EXP] && flight_q[SIDE_EXP];
+  assign rd_urgent_o[SIDE_PRE] = side_urgent[SIDE_PRE] && flight_q[SIDE_PRE]
+      && !flight_q[SIDE_EXP];
+
+  `BJ_ASSERT(AdapterOneUrgent, !(rd_urgent_o[SIDE_EXP] && rd_urgent_o[SIDE_PRE]))
 
   // Cut-through reader on the express side of a network port
   assign ct_beat_ready = beat_ready[SIDE_EXP] && ct_sel[SIDE_EXP] && !start_i[SIDE_EXP];

@@ -8,7 +8,7 @@ module tb_buffer_manager #(
   import bj_pkg::*;
 
   localparam int ReadWaitMax = 35;
-  localparam int WriteWaitMax = 47;
+  localparam int WriteWaitMax = 49;
   localparam int CellWaitMax = 27;
   localparam int FillMargin = 64;
   localparam longint CycleLimit = 3_000_000;
@@ -174,6 +174,18 @@ module tb_buffer_manager #(
     return NUM_CELLS - held_total() - charged_total();
   endfunction
 
+  // Fill pool, read at idle: bank free cells less the unused reserves
+  // counted from each context's hand, which includes its pre-allocated cells
+  function automatic int model_fill_pool();
+    int pool = model_free();
+    for (int i = 0; i < NUM_STREAMS; i++) begin
+      int hand = used[i] + held[i].size() + int'(u_dut.pre_count[i]);
+      pool -= int'(u_dut.pre_count[i]);
+      if (hand < reserve_of(i)) pool -= reserve_of(i) - hand;
+    end
+    return pool;
+  endfunction
+
   function automatic bit model_adm(int s, int c);
     int p = s / NUM_SIDES;
     int pool = model_free();
@@ -183,7 +195,8 @@ module tb_buffer_manager #(
     return used[s] < reserve_of(
         s
     ) || (port_used[p] < int'(cfg.port[p].adm_threshold) &&
-          class_used[p][c] < int'(cfg.class_threshold[c]) && pool > 0);
+          class_used[p][c] < int'(cfg.class_threshold[c]) && pool > 0 &&
+          model_fill_pool() > FillMargin + int'(cfg.adm_headroom));
   endfunction
 
   task automatic fail(string msg);
@@ -644,6 +657,22 @@ module tb_buffer_manager #(
         if (adm_ok_o[1][0] != (r != edge_rsv)) fail("pool boundary not seen");
       end
     end
+
+    // Headroom at its boundary: the fill pool must hold more than the margin
+    // and the headroom
+    begin
+      int edge_room;
+      set_cfg(0, 0, NUM_CELLS, NUM_CELLS);
+      run(30);
+      edge_room = model_fill_pool() - FillMargin;
+      if (edge_room <= 0) fail("headroom boundary not found");
+      for (int h = edge_room - 1; h <= edge_room; h++) begin
+        cfg.adm_headroom = CELL_CNT_W'(h);
+        run(30);
+        check_idle("headroom boundary");
+        if (adm_ok_o[1][0] != (h != edge_room)) fail("headroom boundary not seen");
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------
@@ -683,6 +712,9 @@ module tb_buffer_manager #(
   bit wire_on;
   int bcast_pct;
   int size_mode;
+  int force_mode;
+  int port_skew;
+  int unicast_shift;
   int burst_len;
   int seq_len[$];
   int seq_side[$];
@@ -735,6 +767,8 @@ module tb_buffer_manager #(
   int arrived[NUM_STREAMS][$];
   aflight_t aflight[NUM_STREAMS][$];
   aflight_t areq[NUM_STREAMS];
+  aflight_t parked[NUM_STREAMS];
+  bit park_valid[NUM_STREAMS];
   int job_base[NUM_STREAMS];
 
   // Results of the worst-alignment runs
@@ -782,7 +816,7 @@ module tb_buffer_manager #(
     for (int p = 0; p < NUM_PORTS; p++) begin
       wire_len[p] = 0;
       wire_left[p] = 0.0;
-      wire_gap[p] = 0.0;
+      wire_gap[p] = real'(port_skew * p);
       wire_side[p] = 0;
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
@@ -817,6 +851,8 @@ module tb_buffer_manager #(
       arrived[s].delete();
       aflight[s].delete();
       areq[s] = '{due: 0, addr: 0, stage: 1'b0, job: 0, idx: 0};
+      parked[s] = '{due: 0, addr: 0, stage: 1'b0, job: 0, idx: 0};
+      park_valid[s] = 1'b0;
       job_base[s] = 0;
     end
     for (int l = 0; l < 3; l++) disc_wait[l] = 0;
@@ -833,6 +869,8 @@ module tb_buffer_manager #(
       3: return 193;
       4: return $urandom_range(0, 1) == 0 ? 64 : 1518;
       5: return $urandom_range(64, 600);
+      7: return MAX_FRAME_OCTETS;
+      8: return 1518;
       default: return $urandom_range(64, 1518);
     endcase
   endfunction
@@ -854,7 +892,7 @@ module tb_buffer_manager #(
       if (wire_left[p] <= 0.0 && wire_gap[p] <= 0.0 && wire_on) begin
         if (seq_pos[p] == seq_len.size()) begin
           int side = $urandom_range(0, 1);
-          size_mode = $urandom_range(0, 6);
+          size_mode = force_mode >= 0 ? force_mode : $urandom_range(0, 6);
           for (int i = 0; i < burst_len; i++) begin
             seq_len.push_back(pick_size());
             seq_side.push_back(side);
@@ -930,7 +968,12 @@ module tb_buffer_manager #(
       if (ajobs[r].size() < JobsMax) cand.push_back(r);
     end
     cand.shuffle();
-    if ($urandom_range(0, 99) >= bcast_pct) begin
+    if (unicast_shift >= 0) begin
+      // One side each, the port a fixed distance on
+      int r = NUM_SIDES * ((f.stream / NUM_SIDES + unicast_shift) % NUM_PORTS) + side;
+      cand.delete();
+      if (ajobs[r].size() < JobsMax) cand.push_back(r);
+    end else if ($urandom_range(0, 99) >= bcast_pct) begin
       int keep = $urandom_range(1, 3);
       while (cand.size() > keep) void'(cand.pop_back());
     end
@@ -1046,10 +1089,12 @@ module tb_buffer_manager #(
   endfunction
 
   // A side flags its read urgent while its frame has reads to go and fewer
-  // than UrgentLead rows in its FIFO or on their way back
+  // than UrgentLead rows in its FIFO or on their way back. The preemptable
+  // side of a port is not urgent while the express side sends.
   function automatic bit side_urgent(int r);
     int flying = 0;
     if (cur[r] == null) return 1'b0;
+    if (r % 2 != SIDE_EXP && cur[r-1] != null) return 1'b0;
     foreach (aflight[r][i]) if (!aflight[r][i].stage) flying++;
     if (arrived[r].size() + flying >= cells_of(cur[r]) - 2) return 1'b0;
     return fifo_rows[r] + flying < UrgentLead;
@@ -1083,9 +1128,11 @@ module tb_buffer_manager #(
       end
     end
 
-    // Next frame once its first cells are staged
+    // Next frame once its first cells are staged and the other side of the
+    // port is idle, so one side per port is on the wire
     starting = 1'b0;
-    if (cur[r] == null && ajobs[r].size() != 0 && now >= next_start[r] &&
+    if (cur[r] == null && cur[r^1] == null && ajobs[r].size() != 0 && now >= next_start[r] &&
+        now >= next_start[r^1] &&
         stg_done[r][0] == (cells_of(ajobs[r][0]) < 2 ? cells_of(ajobs[r][0]) : 2)) begin
       cur[r] = ajobs[r].pop_front();
       void'(stg_issued[r].pop_front());
@@ -1100,7 +1147,14 @@ module tb_buffer_manager #(
       addr_avail[r].delete();
       for (int k = 2; k < 4 && k < cells_of(cur[r]); k++) begin
         addr_idx[r].push_back(k);
-        addr_avail[r].push_back(cycle + 1);
+        addr_avail[r].push_back(cycle);
+      end
+
+      // A staging read still waiting steps aside for cell 2
+      if (rd_valid_n[r] && areq[r].stage && !park_valid[r] && cells_of(cur[r]) > 2) begin
+        parked[r] = areq[r];
+        park_valid[r] = 1'b1;
+        rd_valid_n[r] = 1'b0;
       end
     end
 
@@ -1114,9 +1168,11 @@ module tb_buffer_manager #(
         areq[r] = '{due: 0, addr: cur[r].cells[k], stage: 1'b0, job: 0, idx: k};
         rd_valid_n[r] = 1'b1;
         rpend[r]++;
-      end else if (rstage_pend[r] < PendMax && !starting) begin
-        // No staging read in the cycle a frame starts, so the slot is free
-        // for the frame's first read one cycle later
+      end else if (park_valid[r]) begin
+        areq[r] = parked[r];
+        park_valid[r] = 1'b0;
+        rd_valid_n[r] = 1'b1;
+      end else if (rstage_pend[r] < PendMax) begin
         for (int j = 0; j < StageAhead && j < ajobs[r].size() && !rd_valid_n[r]; j++) begin
           int want = cells_of(ajobs[r][j]) < 2 ? cells_of(ajobs[r][j]) : 2;
           if (stg_issued[r][j] < want) begin
@@ -1171,7 +1227,7 @@ module tb_buffer_manager #(
           fifo_rows[r]++;
           if (fl.idx + 2 < cells_of(cur[r])) begin
             addr_idx[r].push_back(fl.idx + 2);
-            addr_avail[r].push_back(cycle + 1);
+            addr_avail[r].push_back(cycle);
           end
         end
       end else if (rd_rsp_valid_o[r]) begin
@@ -1354,6 +1410,24 @@ module tb_buffer_manager #(
              worst_disc_wait, worst_fifo[1], worst_fifo[0], worst_slack);
   endtask
 
+  // Every port sends long frames to another port, so the sides start together
+  // with cell 2 of every frame in bank 2, from many skews between the ports
+  task automatic aligned_starts();
+    int skews[$] = '{0, 1, 2, 3, 5, 8, 13};
+    set_cfg(0, 0, NUM_CELLS, NUM_CELLS);
+    set_speeds(SPEED_25G, SPEED_25G);
+    burst_len = 24;
+    foreach (skews[k]) begin
+      port_skew = skews[k];
+      unicast_shift = 1 + k % (NUM_PORTS - 1);
+      force_mode = k % 2 == 0 ? 7 : 8;
+      align_run($sformatf("aligned starts, skew %0d", port_skew), 6_000);
+    end
+    port_skew = 0;
+    unicast_shift = -1;
+    force_mode = -1;
+  endtask
+
   // Storms at line rate from the worst alignment, at each speed mix
   task automatic storms();
     set_cfg(0, 0, NUM_CELLS, NUM_CELLS);
@@ -1388,6 +1462,9 @@ module tb_buffer_manager #(
     align_on = 1'b0;
     one_bank = 1'b0;
     wire_on = 1'b0;
+    force_mode = -1;
+    port_skew = 0;
+    unicast_shift = -1;
     max_read_wait = '{0, 0};
     max_write_wait = 0;
     worst_slack = 1.0e9;
@@ -1409,6 +1486,7 @@ module tb_buffer_manager #(
     if (STORM_ONLY) begin
       // Four storm sets, each with new size and side sequences
       for (int k = 0; k < 4; k++) storms();
+      aligned_starts();
       $display("%s: longest wait for a pre-allocated cell %0d", NAME, worst_cell_wait);
       if (late_total != 0) fail($sformatf("transmit side ran dry %0d times", late_total));
       $display("PASS %s: %0d checks", NAME, n_checks);
@@ -1491,6 +1569,33 @@ module tb_buffer_manager #(
     drain();
     check_empty("pool dry");
 
+    // Overload with one 24-cell frame of headroom per context: frames of up
+    // to 24 cells are refused whole, never truncated
+    set_cfg(0, 0, NUM_CELLS, NUM_CELLS);
+    cfg.adm_headroom = CELL_CNT_W'(NUM_STREAMS * 24);
+    set_traffic(60, 0, 40, 0, 1, 1, 24, 20);
+    begin
+      longint trunc_before;
+      longint drops_before;
+      int low_pool;
+      trunc_before = n_trunc;
+      drops_before = n_adm_drops;
+      low_pool = NUM_CELLS;
+      writers_on = 1'b1;
+      for (int n = 0; n < 30_000; n++) begin
+        run(1);
+        if (int'(free_cells_o) < low_pool) low_pool = int'(free_cells_o);
+      end
+      writers_on = 1'b0;
+      $display("%s: headroom overload: %0d refused, %0d truncated, %0d free cells at the least",
+               NAME, n_adm_drops - drops_before, n_trunc - trunc_before, low_pool);
+      if (n_trunc != trunc_before) fail("frame truncated under overload with the headroom set");
+      if (n_adm_drops == drops_before) fail("overload never refused a frame");
+      n_checks++;
+    end
+    drain();
+    check_empty("headroom overload");
+
     // Reset in the middle of traffic, with port and class thresholds in play
     set_cfg(16, 8, NUM_CELLS / 32, NUM_CELLS / 128);
     set_traffic(10, 6, 1, 30, 1, 4, MAX_FRAME_CELLS, 50);
@@ -1547,6 +1652,7 @@ module tb_buffer_manager #(
     // Storms at line rate; late transmit cells are counted here and
     // failed in tb_bm_storm
     storms();
+    aligned_starts();
     if (late_total != 0) $display("%s: %0d late transmit cells", NAME, late_total);
 
     $display("%s: %0d frames, %0d reads, %0d discards, %0d truncated", NAME, n_frames,

@@ -560,7 +560,6 @@ module tb_mgmt;
     logic [15:0] fixed[$] = '{
         16'h0014,
         16'h001C,
-        16'h0038,
         16'h003C,
         16'h00A0 + 16'(4 * NUM_STREAMS),
         16'h00FC,
@@ -694,6 +693,7 @@ module tb_mgmt;
     check(32'(cfg.reserve_exp) == model[at("ADM_RESERVE_EXP")], "cfg reserve_exp");
     check(cfg.age_period == model[at("AGE_PERIOD")], "cfg age_period");
     check(32'(cfg.reserve_pre) == model[at("ADM_RESERVE_PRE")], "cfg reserve_pre");
+    check(32'(cfg.adm_headroom) == model[at("ADM_HEADROOM")], "cfg adm_headroom");
     for (int c = 0; c < NUM_CLASSES; c++) begin
       check(32'(cfg.class_threshold[c]) == model[at($sformatf("CLASS_THRESHOLD_%0d", c))],
             "cfg class_threshold");

@@ -103,6 +103,14 @@ module tb_tx_port
   bit rate_check = 1'b0;
   bit late_refill = 1'b0;
   bit bounded_grant = 1'b0;
+  bit worst_grant = 1'b0;
+  bit line_sink = 1'b0;
+  int hold_wait[NUM_SIDES];
+  int urgent_wait[NUM_SIDES];
+  bj_rd_req_t req_prev[NUM_SIDES];
+  real sink_credit[NUM_SIDES];
+  int dry_beats = 0;
+  int displaced = 0;
 
   bit sched_hold_random = 1'b0;
   bit one_tx_check = 1'b0;
@@ -703,6 +711,10 @@ module tb_tx_port
       for (int s = 0; s < NUM_SIDES; s++) begin
         if (wait_prev[s] && (!tx_valid[s] || tx_beat[s] != beat_prev[s]))
           $fatal(1, "side %0d beat changed while waiting", s);
+        if (line_sink && tx_ready[s] && !tx_valid[s] && pos[s] > 0) begin
+          $display("%s: cycle %0d: side %0d ran dry after %0d octets", TbName, cycle, s, pos[s]);
+          dry_beats++;
+        end
         if (s == SIDE_PRE && tx_valid[s] && hold_req && started[s]) pre_beats_in_hold++;
         if (tx_valid[s] && tx_ready[s]) begin
           automatic frame_c f;
@@ -828,15 +840,37 @@ module tb_tx_port
       head_desc[c]  <= queue[c].size() != 0 ? frames[queue[c][0]].desc : bj_desc_t'('x);
     end
 
-    // Grants: each cycle at random, or after 0-2 cycles per request
+    // Grants: each cycle at random, after 0-2 cycles per request, or as late
+    // as the bank bounds allow (9 cycles once urgent, 35 otherwise)
     for (int s = 0; s < NUM_SIDES; s++) begin
       if (rd_valid[s] && rd_ready[s] && rd_urgent[s]) urgent_reads++;
       if (rd_valid[s] && rd_ready[s]) grant_wait[s] = $urandom_range(2, 0);
       else if (rd_valid[s] && grant_wait[s] > 0) grant_wait[s]--;
-      if (bounded_grant) rd_ready[s] <= grant_wait[s] == 0;
+      if (!rd_valid[s] || rd_ready[s] || rd_req[s] != req_prev[s]) begin
+        hold_wait[s]   = 0;
+        urgent_wait[s] = 0;
+      end
+      if (rd_valid[s] && !rd_ready[s]) begin
+        hold_wait[s]++;
+        if (rd_urgent[s]) urgent_wait[s]++;
+      end
+      req_prev[s] = rd_req[s];
+      if (worst_grant) rd_ready[s] <= urgent_wait[s] >= 9 || hold_wait[s] >= 35;
+      else if (bounded_grant) rd_ready[s] <= grant_wait[s] == 0;
       else rd_ready[s] <= $urandom_range(99, 0) < rd_ready_pct;
-      sink_ready[s] <= $urandom_range(99, 0) < sink_ready_pct;
+
+      // A line-rate MAC takes a beat whenever it has earned one
+      if (line_sink) begin
+        if (tx_valid[s] && tx_ready[s]) sink_credit[s] -= 1.0;
+        sink_credit[s] += BitsPerCycle / 128.0;
+        if (pos[s] == 0 && sink_credit[s] > 1.0) sink_credit[s] = 1.0;
+        sink_ready[s] <= sink_credit[s] >= 1.0;
+      end else begin
+        sink_ready[s] <= $urandom_range(99, 0) < sink_ready_pct;
+      end
     end
+    displaced += int'(dut.u_adapter.g_side[SIDE_EXP].u_reader.displace)
+        + int'(dut.u_adapter.g_side[SIDE_PRE].u_reader.displace);
     mgmt_tready <= $urandom_range(99, 0) < mgmt_ready_pct;
   end
 
@@ -1372,9 +1406,37 @@ module tb_tx_port
 
   // Gates, hold, length-aware gating, the shaper, transmit records and
   // timestamps on a network port
+  // Long frames on both sides with every read granted as late as the bank
+  // bounds allow, and a MAC that takes beats at exactly 25 Gb/s. No side may
+  // run dry inside a frame.
+  task automatic read_bounds();
+    int lens[4] = '{9216, 1518, 9216, 200};
+    cfg.speed <= SPEED_25G;
+    cfg.preempt <= 8'hF0;
+    preempt_active <= 1'b0;
+    wait_cycles(4);
+    for (int s = 0; s < NUM_SIDES; s++) sink_credit[s] = 0.0;
+    worst_grant = 1'b1;
+    line_sink = 1'b1;
+    dry_beats = 0;
+    displaced = 0;
+    for (int i = 0; i < 24; i++) enqueue(i % 3 == 2 ? 5 : 1 + i % 2, 0, lens[i%4], EDIT_KEEP);
+    wait_idle();
+    worst_grant = 1'b0;
+    line_sink = 1'b0;
+    preempt_active <= 1'b1;
+    wait_cycles(4);
+    $display("%s: read bounds: %0d dry cycles, %0d staging reads displaced", TbName, dry_beats,
+             displaced);
+    if (dry_beats != 0) $fatal(1, "a side ran dry inside a frame with reads at their bounds");
+    if (displaced == 0) $fatal(1, "no staging read was displaced at a frame start");
+    checks++;
+  endtask
+
   task automatic schedule_tests();
     int exp_mark;
     int pre_mark;
+    read_bounds();
     ts_req_pct = 30;
     rd_ready_pct = 70;
     sink_ready_pct = 75;
