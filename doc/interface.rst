@@ -1398,10 +1398,10 @@ figure depends on the egress speed only.
      - 1
 
 This lead keeps a frame from running dry when the ingress context stops
-taking beats for a while. A cell write can wait 47 cycles, and the context
+taking beats for a while. A cell write can wait 49 cycles, and the context
 keeps taking beats into its second cell buffer for four beats of that wait,
 so with the 2-cycle check the ingress can stand still for at most
-``49 - 4 * r_in`` cycles, where ``r_in`` is the ingress time per beat
+``51 - 4 * r_in`` cycles, where ``r_in`` is the ingress time per beat
 (1.64, 4.10, 16.4 and 41.0 cycles at 25, 10, 2.5 and 1 Gb/s). A reader that
 starts ``k`` beats behind and sends one beat every ``r_out`` cycles rides out
 that pause when ``k * r_out - r_in`` is at least the pause. The table takes
@@ -1469,11 +1469,11 @@ read but not yet sent, which is 65 cycles of a 10 Gb/s egress and covers the
 35-cycle read wait with a read in flight.
 
 The ring depth follows from the bank bounds. A beat that has left the ring is
-only readable once its cell is written (up to 47 cycles of write wait and 2 of
+only readable once its cell is written (up to 49 cycles of write wait and 2 of
 check after the cell's fourth beat) and read (up to 35 cycles of wait and
-``RD_LAT``), so up to 87 cycles after the cell's last beat arrived. The ring
-must therefore hold ``87 / r_in + 3`` beats for a reader that trails by more
-than the ring, which is 57 beats at 25 Gb/s ingress, 25 at 10 Gb/s and 9 at
+``RD_LAT``), so up to 89 cycles after the cell's last beat arrived. The ring
+must therefore hold ``89 / r_in + 3`` beats for a reader that trails by more
+than the ring, which is 58 beats at 25 Gb/s ingress, 25 at 10 Gb/s and 9 at
 2.5 Gb/s, all within the 64 beats of ``CT_RING_BEATS``. A reader that trails
 by fewer beats than the ring always finds its beats there.
 

@@ -161,8 +161,8 @@ before ``init_done_i``, and in these waits:
      - Until ``hdr_ready_i``
 
 W is the longest time a write request waits for its bank, counted as the
-cycles with ``wr_valid_o`` high and ``wr_ready_i`` low. It is 47 cycles (see
-``doc/buffer_manager.rst``), so ``tready`` is low for at most 48 cycles on
+cycles with ``wr_valid_o`` high and ``wr_ready_i`` low. It is 49 cycles (see
+``doc/buffer_manager.rst``), so ``tready`` is low for at most 50 cycles on
 that account. The cell wait bound is also derived there. A buffer is busy from
 the cycle its cell closes until the cycle after its grant. That is W + 1
 cycles for a cell that is not the last and W + 3 for a last cell, because of

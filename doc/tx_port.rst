@@ -255,22 +255,26 @@ Reader
 ------
 
 The reader of a side holds one request register towards the buffer manager,
-which stays stable until ``rd_ready_i``. At the start it is given the
-addresses of cells 2 and 3 and reads them with two reads in flight. Each row
-of cell ``n`` that comes back gives ``next2``, the address of cell ``n + 2``,
-which is queued when that cell is still part of the frame by
-``desc.cells``. The reader never follows a pointer of the last cell. Rows go
+which stays valid until ``rd_ready_i``. At the start it is given the
+addresses of cells 2 and 3 and loads the read of cell 2 in the start cycle.
+A staging read that still waits in the register then moves to a parked
+register and goes out after the frame reads, which is the only case in which
+the request changes before its grant. Each row of cell ``n`` that comes back
+gives ``next2``, the address of cell ``n + 2``, which is loaded in the same
+cycle when the register is free, or queued, as long as that cell is still
+part of the frame by ``desc.cells``. The reader never follows a pointer of the last cell. Rows go
 into an eight-row cell FIFO, and a read is only issued when the FIFO can take
 its row, because responses have no ready. A shift register of ``RD_LAT``
 stages tells whether a response is a staging row or a frame row.
 
-The reader raises ``rd_urgent_o`` while its frame still has reads to grant
+The reader raises its urgent flag while its frame still has reads to grant
 and fewer than two of its rows are in the FIFO or granted and on their way
-back. The flag is registered and applies to whatever request holds the
-register, staging reads included. No staging read is loaded in the cycle a
-frame starts, so the read of cell 2 finds the register free one cycle later.
-The buffer manager serves urgent reads first (``doc/buffer_manager.rst``,
-"Transmit read-ahead"). On a network port the express side's flag comes from
+back. The flag is registered from the next cycle's state and applies to
+whatever request holds the register, staging reads included. The adapter
+passes it on as ``rd_urgent_o`` only while the side has a frame in flight,
+and for the preemptable side only while no express frame is in flight. The
+buffer manager serves urgent reads first (``doc/buffer_manager.rst``,
+"Transmit read bounds"). On a network port the express side's flag comes from
 the side reader only, and it also covers a cut-through read that holds the
 stream while the side reader is urgent. ``tb_tx_port`` fails when no read is
 ever flagged urgent.
