@@ -2,22 +2,34 @@
 //
 // Sizes default to the full product. A layout run at reduced size defines
 // BJ_REDUCED, which shrinks the memories but keeps every interface the same.
-// Proofs define BJ_FORMAL for a buffer of 32 cells.
+// Proofs define BJ_FORMAL for 2 ports of 2 classes, a buffer of 32 cells and
+// a pool of 16 descriptors.
 
 package bj_pkg;
 
   // Ports and streams
+`ifdef BJ_FORMAL
+  localparam int NUM_NET_PORTS = 1;
+  localparam int NUM_PORTS = 2;
+  localparam int MGMT_PORT = 1;
+  localparam int NUM_FAST_PORTS = 1;
+`else
   localparam int NUM_NET_PORTS = 8;
   localparam int NUM_PORTS = 9;
   localparam int MGMT_PORT = 8;
   localparam int NUM_FAST_PORTS = 4;
+`endif
   localparam int PORT_W = 4;
   localparam int NUM_SIDES = 2;
   localparam int SIDE_EXP = 0;
   localparam int SIDE_PRE = 1;
   localparam int NUM_STREAMS = NUM_PORTS * NUM_SIDES;
   localparam int STREAM_W = 5;
+`ifdef BJ_FORMAL
+  localparam int NUM_CLASSES = 2;
+`else
   localparam int NUM_CLASSES = 8;
+`endif
   localparam int CLASS_W = 3;
 
   // Stream interfaces
@@ -72,7 +84,9 @@ package bj_pkg;
   // Commit and queues
   localparam int COMMIT_DEPTH = 8;
   localparam int COMMIT_CNT_W = 4;
-`ifdef BJ_REDUCED
+`ifdef BJ_FORMAL
+  localparam int NUM_DESC = 16;
+`elsif BJ_REDUCED
   localparam int NUM_DESC = 2048;
 `else
   localparam int NUM_DESC = 16384;
