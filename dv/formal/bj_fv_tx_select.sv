@@ -2,7 +2,9 @@
 // Whatever the queues, gates, shaper and wire show, a side starts a frame
 // only of a staged class mapped to it whose gate is open, the preemptable
 // side never starts while hold is requested, and with preemption inactive
-// the two sides never start together.
+// the two sides never start together. The side mapping and the preemption
+// status change freely, and a class never starts on one side while its frame
+// is still on the other.
 
 module bj_fv_tx_select
   import bj_pkg::*;
@@ -81,6 +83,8 @@ module bj_fv_tx_select
       assert (hold_req == (sw_hold_q || sched_hold_i));
       assert (!(start[SIDE_PRE] && hold_req));
       assert (!(start[SIDE_EXP] && start[SIDE_PRE] && !active_q));
+      assert (!(start[SIDE_EXP] && start[SIDE_PRE] && start_class[SIDE_EXP] ==
+                start_class[SIDE_PRE]));
       assert (!(exp_eligible && busy_i[SIDE_EXP]));
       for (int s = 0; s < NUM_SIDES; s++) begin
         if (start[s]) begin
@@ -90,6 +94,8 @@ module bj_fv_tx_select
           assert (32'(preempt_i[start_class[s]]) == s);
           assert (fit_i[start_class[s]] || (s == SIDE_PRE && active_q));
           assert (active_q || !flight_i[1-s]);
+          assert (!(busy_i[1-s] && busy_class_i[1-s] == start_class[s]));
+          assert (!(prev_i[1-s] && prev_class_i[1-s] == start_class[s]));
         end
       end
     end

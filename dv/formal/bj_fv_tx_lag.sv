@@ -1,0 +1,127 @@
+// Formal harness of length-aware gating (bj_tx_lag) with BJ_FORMAL (2
+// classes). Time to close, speed and front entries are free, a front entry
+// changes only where bj_tx_port flags it, and whenever a class reads fresh
+// its fit must equal the exact rule: the wire time rounded up to whole ns,
+// plus 32 ns, is at most the time to close three cycles earlier.
+
+module bj_fv_tx_lag
+  import bj_pkg::*;
+(
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input bj_speed_e                                speed_i,
+    input logic      [NUM_CLASSES-1:0][LEN_W-1:0]   len_i,
+    input bj_edit_e  [NUM_CLASSES-1:0]              edit_i,
+    input logic      [NUM_CLASSES-1:0]              change_i,
+    input logic      [NUM_CLASSES-1:0][TTC_W-1:0]   ttc_i
+);
+
+  localparam int Stages = 3;
+  localparam int LatencyNs = 32;
+  localparam int WireOctets = 20;
+  localparam int CalcW = 48;
+
+  bj_desc_t [NUM_CLASSES-1:0] front_desc;
+  logic [NUM_CLASSES-1:0] fresh;
+  logic [NUM_CLASSES-1:0] fit;
+  logic [NUM_CLASSES-1:0][35:0] cost;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      front_desc[c] = '0;
+      front_desc[c].len = len_i[c];
+      front_desc[c].edit = edit_i[c];
+    end
+  end
+
+  bj_tx_lag u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .speed_i       (speed_i),
+      .front_desc_i  (front_desc),
+      .front_change_i(change_i),
+      .ttc_i         (ttc_i),
+      .fresh_o       (fresh),
+      .fit_o         (fit),
+      .cost_o        (cost)
+  );
+
+  // Reset in the first cycle only
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  // Inputs of the last three cycles
+  logic [Stages-1:0] known_q;
+  logic [Stages-1:0][NUM_CLASSES-1:0][TTC_W-1:0] ttc_past_q;
+  bj_speed_e [Stages-1:0] speed_past_q;
+  logic [NUM_CLASSES-1:0][LEN_W-1:0] len_q;
+  bj_edit_e [NUM_CLASSES-1:0] edit_q;
+  logic [NUM_CLASSES-1:0] change_q;
+  logic [Stages-1:0][NUM_CLASSES-1:0] change_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q <= '0;
+      change_q <= '0;
+      change_past_q <= '0;
+    end else begin
+      known_q <= {known_q[Stages-2:0], 1'b1};
+      change_q <= change_i;
+      change_past_q <= {change_past_q[Stages-2:0], change_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    ttc_past_q <= {ttc_past_q[Stages-2:0], ttc_i};
+    speed_past_q <= {speed_past_q[Stages-2:0], speed_i};
+    len_q <= len_i;
+    edit_q <= edit_i;
+  end
+
+  // Stored frames are at most 9,216 octets, and a front entry stays put
+  // unless the cycle before flagged a change
+  always_comb begin
+    assume (rst_ni == started_q);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      assume (32'(len_i[c]) <= MAX_FRAME_OCTETS);
+      if (rst_ni && !change_q[c]) assume (len_i[c] == len_q[c] && edit_i[c] == edit_q[c]);
+    end
+  end
+
+  // The rule at twice the rate, so 2.5 Gb/s stays whole:
+  // (L' + 20) * 16 <= (ttc - 32) * 2R
+  function automatic logic fits(input logic [LEN_W-1:0] len, input bj_edit_e edit,
+                                input logic [TTC_W-1:0] ttc, input bj_speed_e speed);
+    logic [CalcW-1:0] sent;
+    logic [CalcW-1:0] rate2;
+    if (len == '0) sent = CalcW'(MAX_FRAME_OCTETS);
+    else if (edit == EDIT_PUSH) sent = CalcW'(len) + CalcW'(4);
+    else if (edit == EDIT_POP && 32'(len) < MIN_FRAME_OCTETS + 4) sent = CalcW'(MIN_FRAME_OCTETS);
+    else if (edit == EDIT_POP) sent = CalcW'(len) - CalcW'(4);
+    else sent = CalcW'(len);
+    case (speed)
+      SPEED_1G: rate2 = CalcW'(2);
+      SPEED_2G5: rate2 = CalcW'(5);
+      SPEED_10G: rate2 = CalcW'(20);
+      default: rate2 = CalcW'(50);
+    endcase
+    return 32'(ttc) >= LatencyNs &&
+        (sent + CalcW'(WireOctets)) * CalcW'(16) <= (CalcW'(ttc) - CalcW'(LatencyNs)) * rate2;
+  endfunction
+
+  always_comb begin
+    if (rst_ni && known_q[Stages-1]) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (len_i[c] != '0) begin
+          assert (fresh[c] == (change_past_q[0][c] == 1'b0 && change_past_q[1][c] == 1'b0 &&
+                               change_past_q[2][c] == 1'b0));
+        end
+        if (fresh[c]) begin
+          assert (fit[c] == fits(len_i[c], edit_i[c], ttc_past_q[Stages-1][c],
+                                 speed_past_q[Stages-1]));
+        end
+      end
+    end
+  end
+
+endmodule
