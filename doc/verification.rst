@@ -156,6 +156,18 @@ Tests
      - Stream format, Queues and admission
      - Passes on the bank rework. No underrun, receive FIFO peak 57 octets,
        1,491 missing copies all counted as drops
+   * - ``start_align``
+     - The gates of all eight network ports open together 24 times, with a
+       frame of 1,000 to 3,000 octets waiting on both sides of every port.
+       In the first 12 rounds every receive context stores the same frames,
+       so the sixteen frames take their cells in the same banks if the
+       contexts take cells in step from reset. In the other 12 each context
+       first drops a random run of 0 to 7 cells. The sixteen starts of a
+       round must lie within 8 cycles, and the transmit MAC model fails the
+       test on any mid-frame gap. The management port has no gates and is
+       left out
+     - Stream format, Transmission
+     - See below
    * - ``reset_traffic``
      - A broadcast storm fills the buffer, counters add up, reset under
        traffic, an access in the first cycle after it, then traffic again
@@ -413,6 +425,14 @@ in order, so a later frame never makes an earlier one of its context
 uncertain. A frame that ends in error, or over its stream's max
 SDU, gets a stomped copy when it cuts through and none when it is stored.
 
+A stored frame with n copies holds the queue manager's enqueue port for n - 1
+cycles while its copies are linked. A cut-through request decided meanwhile
+waits, and a decision that finds a request waiting from an earlier cycle is
+refused. The model therefore makes a decision of another context "either"
+when it may fall into such a link, which it places from 16 cycles after the
+stored frame's last beat over 32 cycles of commit delay plus one cycle per
+copy.
+
 A copy counts as cut through when its first beat was offered before the last
 beat of its frame came in. A stored copy can only start after that, so for
 frames longer on the ingress wire than the 64-cycle target plus a margin the
@@ -485,6 +505,39 @@ speed pair is printed as ``FIGURE ct_latency_<in>_to_<out>``.
    * - ``ct_reset``
      - Reset at a random point under cut-through traffic on six pairs, three
        times, then cut-through again and every cell back at idle
+   * - ``ct_mcast_speeds``
+     - A 9,216-octet group frame from 25 Gb/s to egress ports at 25, 10 and
+       1 Gb/s, four times, one with a bad FCS and one with ``tuser``. Every
+       copy cuts through and leaves intact or stomped without running dry.
+       When the last beat comes in, the 25 Gb/s copy must trail by fewer
+       than 48 beats, and the slower two by more than 80 even if their
+       reader were 32 beats ahead of the wire, so they finish from the banks
+   * - ``ct_release``
+     - Runs of long frames at 25, 10, 2.5 and 1 Gb/s, each into a port of
+       its own speed and 200 cycles after the one before has come in, then
+       the same the other way. Every frame must cut through, and after each
+       half ``FREE_CELLS`` must read 16,330 and every ``CTX_USED``,
+       ``CLASS_USED`` and ``QUEUE_FRAMES`` 0
+   * - ``ct_back_to_back``
+     - 64 frames from one express context, short and long, to six egress
+       ports at 25 and 10 Gb/s, back to back or after gaps of 40 or 4,000
+       cycles. A long frame right behind a long one to the same egress must
+       be stored, one after a 4,000-cycle gap must cut through, and at
+       least one long frame right behind a long one to another egress must
+       be stored by the pending count. Order and octets are checked by the
+       scoreboard
+   * - ``ct_latency_worst``
+     - 32 rounds in which two 1 Gb/s frames cut through to each other while
+       the express headers of the six faster ports arrive within a few
+       cycles of theirs, a preemptable header waits on each of those ports,
+       and a 64-octet host broadcast to all eight network ports is linked
+       around the decision. Every cut copy must start within 64 cycles, and
+       at least a third of the 1 Gb/s frames must cut through
+   * - ``ct_reset_replay``
+     - Reset while a 9,216-octet group copy goes out at 1 Gb/s, twice while
+       the frame still comes in and twice after it has, then a frame of the
+       same group and a unicast frame must cut through and every cell,
+       charge and descriptor must be back at idle
 
 Every test ends with the usual checks: each frame leaves each egress at most
 once, in order within its class and receive context, with a good FCS unless

@@ -17,6 +17,13 @@ localparam int CT_IDLE_MARGIN = 24;
 localparam int CT_PENDING_CLEAR = 64;
 localparam int CT_GATE_MARGIN_NS = 50;
 
+// A stored frame with n copies holds the queue manager's enqueue port for n - 1 cycles after
+// its handshake. A cut-through request decided then waits, and a decision that finds a request
+// waiting from an earlier cycle is refused. The link window of such a frame runs from its
+// earliest enqueue over CT_LINK_SLACK cycles of commit delay and its copies.
+localparam int CT_LINK_SLACK = 32;
+localparam int CT_RECENT_CYCLES = 2000;
+
 class bj_ct_frame;
   int id;
   int ingress;
@@ -59,6 +66,10 @@ class bj_ct_model;
   int either_stored;
   bit report_all;
 
+  // Recent stored frames with several copies, and recent frames that may cut through
+  bj_ct_frame linking[$];
+  bj_ct_frame deciding[$];
+
   // Copies over the latency target, checked at the end so that the figures still print
   int late_count;
   string first_late;
@@ -78,6 +89,8 @@ class bj_ct_model;
       ctx_last_end[s] = -1000;
       ctx_last_id[s]  = -1;
     end
+    linking.delete();
+    deciding.delete();
   endfunction
 
   function bit ct_enabled(int p);
@@ -272,12 +285,49 @@ class bj_ct_model;
     return fr;
   endfunction
 
+  // Whether a decision may meet the link of a stored frame with several copies
+  function bit link_overlaps(bj_ct_frame linked, bj_ct_frame fr);
+    longint from;
+    longint to;
+    if (linked.ctx == fr.ctx) return 0;
+    from = rx_end_of(linked) + CT_COMMIT_MIN;
+    to = from + CT_LINK_SLACK + $countones(linked.dest);
+    return fr.decide_max >= from && fr.decide_min <= to;
+  endfunction
+
+  // Link windows against decision windows, in both directions, over recent frames only
+  function void check_links(bj_ct_frame fr, ref string why);
+    bj_ct_frame kept[$];
+    foreach (linking[i])
+      if (rx_end_of(linking[i]) + CT_RECENT_CYCLES > cycle) kept.push_back(linking[i]);
+    linking = kept;
+    kept.delete();
+    foreach (deciding[i])
+      if (deciding[i].decide_max + CT_RECENT_CYCLES > cycle) kept.push_back(deciding[i]);
+    deciding = kept;
+    if (fr.pred == CT_STORED) begin
+      if ($countones(fr.dest) < 2) return;
+      foreach (deciding[i])
+        if (deciding[i].pred != CT_STORED && link_overlaps(fr, deciding[i]))
+          make_either(deciding[i], $sformatf("decided while id %0d may be linked", fr.id));
+      linking.push_back(fr);
+      return;
+    end
+    foreach (linking[i])
+      if (link_overlaps(linking[i], fr)) begin
+        fr.pred = CT_EITHER;
+        why = $sformatf("decided while id %0d may be linked", linking[i].id);
+      end
+    deciding.push_back(fr);
+  endfunction
+
   // Called by the model for every frame that reaches the decision
   function bj_ct_frame predict(bj_frame f, int cls, logic [8:0] dest, bit metered, bit stomp);
     bj_ct_frame fr;
     string why;
     fr = new_frame(f, dest, stomp);
     fr.pred = decide(f, cls, dest, metered, fr, why);
+    check_links(fr, why);
     fr.reason = why;
     if (f.id >= 0) frames[f.id] = fr;
     predicted[fr.pred]++;

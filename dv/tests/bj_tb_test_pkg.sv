@@ -19,6 +19,7 @@ package bj_tb_test_pkg;
     `include "bj_tests_learn.svh"
     `include "bj_tests_psfp.svh"
     `include "bj_tests_ct.svh"
+    `include "bj_tests_ct_stream.svh"
   endclass
 
 endpackage

@@ -771,6 +771,6 @@ task run_ct_test(string name);
     "ct_mcast": test_ct_mcast();
     "ct_edit": test_ct_edit();
     "ct_reset": test_ct_reset();
-    default: run_sched_test(name);
+    default: run_ct_stream_test(name);
   endcase
 endtask
