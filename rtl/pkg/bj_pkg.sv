@@ -135,6 +135,8 @@ package bj_pkg;
   localparam int CT_WINDOW_BEATS = 64;
   localparam int CT_WINDOW_W = $clog2(CT_WINDOW_BEATS);
   localparam int BEAT_IDX_W = 10;
+  // A claim is refused past this many beats, so the ring still holds beat 0
+  localparam int CT_CLAIM_MAX_BEATS = 48;
 
   // Register access
   localparam int AXIL_ADDR_W = 16;
