@@ -436,6 +436,8 @@ package bj_tb_pkg;
     int skipped;
     int flushed;
     int tx_frames[NUM_PORTS][NUM_SIDES];
+    // Copies that left, by id and egress
+    bit left_at[longint];
 
     function void add(bj_expect e);
       longint key;
@@ -604,6 +606,7 @@ package bj_tb_pkg;
       stats.tx_frame(egress, (egress == MGMT_PORT) ? e.side : side, d, e.tclass);
       if (!delivered_copies.exists(id)) delivered_copies[id] = 0;
       delivered_copies[id]++;
+      left_at[key] = 1;
     endfunction
 
     // Reset drops every frame in the switch
@@ -616,6 +619,7 @@ package bj_tb_pkg;
       outstanding = 0;
       predicted_copies.delete();
       delivered_copies.delete();
+      left_at.delete();
       foreach (tx_frames[p, s]) tx_frames[p][s] = 0;
     endfunction
 
@@ -1251,6 +1255,7 @@ package bj_tb_pkg;
           e.stomp = stomp;
           if (keep_all) e.data = d;
           else e.data = edit(d, kind, vlan[9+q], pcp, vid);
+          if (flt >= 0 && !stomp && frame_yellow) e.data = mark_yellow(e.data);
           if (q == MGMT_PORT) begin
             bj_time_value t;
             e.has_sb = 1;
@@ -1343,6 +1348,7 @@ package bj_tb_pkg;
   longint wire_idle[NUM_NET_PORTS];
   longint wire_frames[NUM_NET_PORTS];
   longint wire_underrun[NUM_NET_PORTS];
+  longint wire_pre_octets[NUM_NET_PORTS];
   longint express_blocking_max;
   longint express_frames_on_wire;
   longint rx_wire_idle[NUM_NET_PORTS];

@@ -22,6 +22,10 @@ bit frame_loose;
 // Gate octets of the current interval
 int unsigned gate_octets[NUM_SGATES];
 
+// Metered yellow on the last frame, and the copies that left tagged with DEI set for it
+bit frame_yellow;
+int yellow_marked;
+
 // Outcome of the last identified frame, for the tests
 int last_filter;
 bj_psfp_res_e last_result;
@@ -40,6 +44,8 @@ function void psfp_reset();
   foreach (meter_loose[m]) meter_loose[m] = 0;
   foreach (filter_loose[f]) filter_loose[f] = 0;
   loose_commits = 0;
+  frame_yellow = 0;
+  yellow_marked = 0;
   meter_commit_delay = 40;
   last_filter = -1;
 endfunction
@@ -107,12 +113,23 @@ function int stream_handle(bj_frame f);
   return -1;
 endfunction
 
-// Filter of a frame, or -1 when the frame is not filtered
+// Filter of a frame, or -1 when the frame is not filtered. An identified frame never falls
+// back to a wildcard filter, and an unidentified one takes the lowest enabled wildcard filter
+// of its tuple's PCP.
 function int psfp_filter_of(bj_frame f);
   int handle;
+  logic [47:0] da;
+  logic [47:0] sa;
+  logic [11:0] vid;
+  logic [2:0] pcp;
+  logic [15:0] etype;
+  bit is_vid_tagged;
   handle = stream_handle(f);
-  if (handle < 0 || !filter_tbl[handle][31]) return -1;
-  return handle;
+  if (handle >= 0) return (filter_tbl[handle][31] && !filter_tbl[handle][32]) ? handle : -1;
+  if (!psfp_tuple(f, da, sa, vid, pcp, etype, is_vid_tagged)) return -1;
+  for (int i = 0; i < NUM_FILTERS; i++)
+    if (filter_tbl[i][31] && filter_tbl[i][32] && filter_tbl[i][35:33] == pcp) return i;
+  return -1;
 endfunction
 
 function void psfp_report(int flt, bj_psfp_res_e result);
@@ -160,6 +177,7 @@ function bj_drop_e psfp_commit(int flt, bj_frame f, inout int qclass);
   fe = filter_tbl[flt];
   g = int'(fe[19:14]);
   len = f.data.size();
+  frame_yellow = 0;
 
   // Size, then gate and closures
   if (fe[13:0] != 0 && len > int'(fe[13:0])) begin
@@ -235,6 +253,7 @@ function bit meter_pass(int m, bj_frame f);
   end
   if (need <= meter_te[m]) begin
     meter_te[m] -= need;
+    frame_yellow = !me[98];
     return !me[98];
   end
   if (me[99]) meter_red[m] = 1;
@@ -247,6 +266,16 @@ function void meter_written(int m, logic [255:0] e);
   meter_te[m] = longint'(e[95:72]) * TOKEN_ONE;
   meter_last[m] = cycle / METER_TICK_CYCLES;
   meter_red[m] = 0;
+endfunction
+
+// A yellow frame leaves with DEI 1 wherever it leaves tagged
+function octets_t mark_yellow(octets_t d);
+  octets_t body;
+  if (!is_tagged(d)) return d;
+  body = strip_fcs(d);
+  body[14][4] = 1'b1;
+  yellow_marked++;
+  return with_fcs(body);
 endfunction
 
 function void psfp_status_cleared(int g, logic [31:0] bits);

@@ -240,7 +240,7 @@ function bit area_table_command(logic [31:0] cmd, int index);
         wdata[254:250] = '0;
         sid_tbl[index] = wdata;
       end
-      TBL_FILTER: filter_tbl[index] = {224'b0, wdata[31], 2'b00, wdata[28:0]};
+      TBL_FILTER: filter_tbl[index] = {220'b0, wdata[35:31], 1'b0, wdata[29:0]};
       default: meter_written(index, wdata);
     endcase
     tbl_rdata = '0;

@@ -136,6 +136,7 @@ module bj_tb_tx_mac
         if (count > avail - MIN_TAIL && avail - MIN_TAIL > 0) count = avail - MIN_TAIL;
       end
       active.sent += count;
+      if (measure && active_side == SIDE_PRE) wire_pre_octets[PORT] += count;
       fragment_sent += count;
       fifo_level[active_side] -= count;
       budget -= count;

@@ -19,6 +19,8 @@ package bj_tb_test_pkg;
     `include "bj_tests_learn.svh"
     `include "bj_tests_psfp.svh"
     `include "bj_tests_ct.svh"
+    `include "bj_tests_overload.svh"
+    `include "bj_tests_psfp_marks.svh"
   endclass
 
 endpackage

@@ -1042,6 +1042,6 @@ task run_sched_test(string name);
     "psfp_gate_reset": test_psfp_gate_reset();
     "psfp_errored": test_psfp_errored();
     "table_reads": test_table_reads();
-    default: $fatal(1, "unknown test %s", name);
+    default: run_overload_test(name);
   endcase
 endtask
