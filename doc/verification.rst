@@ -392,6 +392,53 @@ Tests
        the filter and gate counters compared with the model
      - Per-stream filtering and policing
      - Passes
+   * - ``storm_isolation``
+     - Ports 0 to 3 send express unicast (IMIX) at 25 Gb/s, each to the next,
+       while ports 4 to 7 flood preemptable broadcast and multicast at line
+       rate (1.18 copies offered per cycle). Preemptable queues are capped at
+       256 frames. Each express egress starts behind a standing queue, and over
+       52,000 cycles its wire must carry no idle and no preemptable octet. Every
+       express frame must leave once, whole and in order, with no receive drop
+       or error on ports 0 to 3. Each storm port sends frames of one length,
+       cast and class, so the model books its receive drops and truncations
+       from the port counters on any of its frames without a copy. The rest of
+       those frames are queue drops, and every other missing copy must be
+       counted in ``TAIL_DROP`` of its egress and class, in the register and
+       the class statistics. All counters are then compared with the model
+     - Queues and admission, Express delay
+     - See "Overload and isolation"
+   * - ``overload_whole``
+     - Ports 0 and 1 send 64 to 1,518-octet frames of one class to port 2 at
+       25 Gb/s for 60,000 cycles. An express reserve of 1,500 cells, which no
+       frame uses, leaves a shared pool of about 1,700 cells, so the overload
+       reaches it early. No frame may be truncated, every frame without a copy
+       is booked as refused at admission, and every counter must match. Then
+       ``ADM_HEADROOM`` is set to 100 cells and each port sends 36 frames of
+       9,216 octets. A frame without a copy is refused or truncated, the two
+       counts must add up per port, and a truncated frame must be counted
+       with a whole number of cells short of its length
+     - Queues and admission
+     - See "Overload and isolation"
+   * - ``psfp_yellow``
+     - Meters without refill on VID-tagged unicast, broadcast (port 3 takes
+       it untagged), untagged and priority-tagged frames. The yellow copies
+       that leave tagged must have DEI 1 and a new FCS, untagged copies and
+       green frames are unchanged, and a filter without a meter keeps DEI 1.
+       A color-aware meter takes DEI 1 as yellow and drops such a frame once
+       the excess bucket is empty, with committed tokens left. The model must
+       mark exactly 32 copies
+     - Per-stream filtering and policing
+     - See "Overload and isolation"
+   * - ``psfp_wildcard``
+     - Wildcard filters for PCP 1, 3 and 6 beside three identified streams:
+       the lower of two wildcards of one priority wins, a disabled wildcard is
+       skipped, an identified frame keeps its own filter over the wildcard's
+       maximum SDU, and one whose filter is disabled or is a wildcard passes
+       unfiltered. Untagged frames take the default PCP, a wildcard meter
+       turns frames red, PCP 5 has no wildcard, and a trapped frame is never
+       filtered. All 256 filter rows are compared with the model
+     - Per-stream filtering and policing
+     - See "Overload and isolation"
 
 Cut-through
 -----------
