@@ -413,7 +413,7 @@ Tests
        frame uses, leaves a shared pool of about 1,700 cells, so the overload
        reaches it early. No frame may be truncated, every frame without a copy
        is booked as refused at admission, and every counter must match. Then
-       ``ADM_HEADROOM`` is set to 100 cells and each port sends 36 frames of
+       ``ADM_HEADROOM`` is set to 32 cells and each port sends 36 frames of
        9,216 octets. A frame without a copy is refused or truncated, the two
        counts must add up per port, and a truncated frame must be counted
        with a whole number of cells short of its length

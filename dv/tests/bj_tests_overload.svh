@@ -1,6 +1,5 @@
 // Express isolation under a preemptable storm, and whole-frame admission under overload
 
-localparam int REG_ADM_HEADROOM = 16'h0038;
 localparam int ISO_GROUP = 3;
 localparam int ISO_FANOUT = 7;
 localparam int ISO_QUEUE_FRAMES = 256;
@@ -294,13 +293,9 @@ task test_overload_whole();
   int Egress = 2;
   int Phase1Cycles = 60000;
   int JumboFrames = 36;
-  int Headroom = 100;
+  int Headroom = 32;
   int sources[$] = '{0, 1};
   int refused_total;
-  logic [31:0] value;
-  logic [1:0] resp;
-  longint t;
-  bj_axil_cmd c;
   reset_and_init();
   setup_switch();
   record_idle_cells();
@@ -340,13 +335,9 @@ task test_overload_whole();
   check_stats(1);
   check_idle();
 
-  // Phase 2: jumbo frames with the headroom below one of them
-  c = new_cmd(1, REG_ADM_HEADROOM, Headroom, 4'hF);
-  axil_access(c);
-  check(c.resp == RESP_OKAY, $sformatf("ADM_HEADROOM write refused (response %0d)", c.resp));
-  reg_read_raw(REG_ADM_HEADROOM, value, resp, t);
-  check(resp == RESP_OKAY && value == Headroom, $sformatf(
-        "ADM_HEADROOM reads 0x%08x (response %0d) after writing %0d", value, resp, Headroom));
+  // Phase 2: jumbo frames with the headroom and its margin below one of them
+  reg_write(REG_ADM_HEADROOM, Headroom);
+  reg_check(REG_ADM_HEADROOM);
   foreach (sources[i]) over_frames[sources[i]].delete();
   sb.allow_loss = 1;
   foreach (sources[i])
