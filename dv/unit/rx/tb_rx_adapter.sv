@@ -179,14 +179,17 @@ module tb_rx_adapter;
   class CtRec;
     Frame f;
     bj_beat_t beats[$];
+    int taken[$];
     int next;
     int claim_at;
+    int claim_cycle;
     bit claimed;
   endclass
 
   CtRec ct_rec;
   int ct_claim_at_force = 0;
   CtRec ct_claimed[$];
+  int ct_last_stream = -100;
 
   function automatic void fail(input string msg);
     $fatal(1, "tb_rx_adapter cycle %0d: %s", cycle, msg);
@@ -487,6 +490,7 @@ module tb_rx_adapter;
     CtRec r;
     bj_beat_t want;
     int n;
+    int due;
     bit final_beat;
     if (!ct_stream.valid) return;
     check(ct_claimed.size() != 0, "stream beat with no frame claimed");
@@ -497,6 +501,14 @@ module tb_rx_adapter;
           "stream tag %0d beat %0d, want tag %0d beat %0d of %0d stored", ct_stream.tag, n,
           r.f.tag, r.next, r.beats.size()));
     if (n >= r.beats.size()) return;
+
+    // Beat 0 two cycles after the claim reaches the context, every beat one
+    // cycle after the one before or after its own handshake
+    due = r.taken[n] + 1 > ct_last_stream + 1 ? r.taken[n] + 1 : ct_last_stream + 1;
+    if (n == 0 && r.claim_cycle + 3 > due) due = r.claim_cycle + 3;
+    check(cycle == due, $sformatf("tag %0d: stream beat %0d in cycle %0d, want %0d", r.f.tag, n,
+                                  cycle, due));
+    ct_last_stream = cycle;
     final_beat = n == r.beats.size() - 1 && r.f.cut;
     want = r.beats[n];
     want.last = want.last || final_beat;
@@ -517,6 +529,7 @@ module tb_rx_adapter;
     if (running && ct_rec != null && !ct_rec.claimed && ct_rec.beats.size() >= ct_rec.claim_at
         && ct_claimed.size() < 3) begin
       ct_rec.claimed = 1'b1;
+      ct_rec.claim_cycle = cycle;
       ct_replay <= '{valid: 1'b1, tag: ct_rec.f.tag};
       ct_claims++;
       if (ct_claimed.size() != 0) ct_claims_queued++;
@@ -600,6 +613,7 @@ module tb_rx_adapter;
           if (s == 0 && (beat_idx[s] == 0 ? !cur[s].dropped : stored_before)) begin
             ct_beats.push_back(rx_beat[s]);
             ct_rec.beats.push_back(rx_beat[s]);
+            ct_rec.taken.push_back(cycle);
           end
           if (rx_beat[s].last) begin
             if (beat_idx[s] == 1) short_end[s] = cycle;
@@ -791,6 +805,7 @@ module tb_rx_adapter;
     ct_older_open = 0;
     ct_rec = null;
     ct_claimed.delete();
+    ct_last_stream = -100;
     repeat (5) @(posedge clk);
     check(!ct_stream.valid, "stream beat in reset");
     #0.2;
