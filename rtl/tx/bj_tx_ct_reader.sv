@@ -394,7 +394,7 @@ module bj_tx_ct_reader
     end
   end
 
-  // Rows read back; those of cells already sent from the ring are dropped
+  // Rows read back; those of cells already sent from the window are dropped
   assign row_in.index = rsp_index_q;
   assign row_in.row = rd_rsp_row_i;
   assign row_in_valid = rd_rsp_valid_i && !fill_end_q && rsp_index_q >= fill_cell;
