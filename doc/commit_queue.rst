@@ -325,9 +325,16 @@ each queue must pop its copies in sequence.
 all contexts within the adapter's credit, with receive errors, drop causes,
 random accept masks (all-zero included) and back-pressure on both outputs.
 It checks every enqueue request, discard, retire pulse, statistic and pending
-count against its own model. ``tb_queue_manager`` runs unicast and multicast
+count against its own model. It also models which context may be taken in
+each cycle (express first, round-robin in each group), and drives progress
+records around 48 beats so that cut-through frames are refused as late, or
+cut at exactly 48 beats, and checks ``ct_late_o``. ``tb_queue_manager`` runs unicast and multicast
 traffic with random pops against tight thresholds, fills the pool with
 unicast frames at one per cycle, sends multicast into the nearly empty pool,
 and drains. It checks accept masks, tail drops, FIFO order and the contents
 of every head (fanout and edit included), the frame counts, and that every
-entry is free again at idle.
+entry is free again at idle. Cut-through requests arrive in the random
+phases and in a phase of back-to-back broadcast. The test checks that each
+is taken in the cycle it is offered, even while the linker is busy, that
+its copies are at their heads one cycle later, that a copy to a busy queue
+is refused, and that the copies take no entry from the pool.

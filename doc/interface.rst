@@ -1113,10 +1113,9 @@ the usual way, and no condition is looked at again later.
 The result of an express header reaches commit ``FWD_LAT`` (8) cycles after
 the header's handshake with forwarding. An express header leaves its FIFO
 one cycle after the second beat at the earliest and waits at most 18 cycles
-for forwarding (10 while no preemptable header waits), and the forwarding
-pipeline can also be held by PSFP table commands. So the decision comes 10 to
-28 cycles after the second beat's handshake when no table command
-intervenes. A frame cut through keeps its
+for forwarding (10 while no preemptable header waits), and a VLAN table
+write also skips one header grant. So the decision comes 10 to 28 cycles
+after the second beat's handshake when no table command intervenes. A frame cut through keeps its
 context's pending count up until its end record has retired it, so a frame
 right behind it on the same context is stored when its own decision comes
 first. The pending count of a stored frame drops at the earliest 17 cycles
@@ -1143,8 +1142,8 @@ The ring keeps 64 beats, and the 16 beats of margin cover the beats that
 arrive between the decision and the start of the replay. A record that
 already shows the context's next frame means the frame has ended, and it
 cuts through as before. At line rate a decision is never late. At 25 Gb/s
-the decision comes at most 20 cycles after the second beat's handshake
-(see "Latency"), when the frame has about 14 beats. A test can make a
+the decision comes at most 28 cycles after the second beat's handshake,
+when the frame has about 19 beats. A test can make a
 decision late only by delivering beats faster than the line rate while the
 header is held back. For example, the receive MAC can send a burst of
 short frames on the express context followed by a long frame, all at one
@@ -1305,41 +1304,62 @@ which at the ingress line rate comes this much later than the first:
    * - 1 Gb/s
      - 41 cycles
 
-From the second beat, the header takes one cycle into its FIFO and the
-forwarding latency of 8 cycles to its result, commit decides one cycle later
-and claims one cycle after that, so the claim comes about 11 cycles after
-the second beat. The transmit side then waits for its lead (see "Claim and
-start" below) and offers the first beat 4 cycles after selection. At 1 to
-1 Gb/s the lead is one beat, so the budget is set by the path alone:
+From the second beat, the header takes one cycle into its FIFO, waits for
+the header arbiter and takes the forwarding latency of 8 cycles to its
+result. Commit decides one cycle later and enqueues in the same cycle, and
+the copy is at the head of its queue, and the port claimed, one cycle after
+that. The transmit side then waits for its lead (see "Claim and start"
+below) and offers the first beat 4 cycles after selection. At 1 to 1 Gb/s
+the lead is one beat, so the budget is set by the path alone. The table
+gives the cycle of each step for a header that finds the arbiter free and
+for the worst case, in which every express and every preemptable header
+arrives at once and this one is served last. The header arbiter then
+alternates between the groups, so the header waits for eight express and
+nine preemptable grants (18 cycles).
 
 .. list-table::
    :header-rows: 1
 
    * - Step
-     - Cycles after the first beat
+     - Arbiter free
+     - Worst case
    * - Second beat at the ingress
+     - 41
      - 41
    * - Header in its FIFO
      - 42
+     - 42
+   * - Header handshake
+     - 42
+     - 60
    * - Forwarding result at commit
      - 50
-   * - Decision and enqueue handshake
+     - 68
+   * - Decision, enqueue handshake and head-cache write
      - 51
-   * - Copy at the head of its queue
-     - 53
+     - 69
+   * - Copy at the head of its queue, claim
+     - 52
+     - 70
    * - Pop into the staged entry
-     - 54
+     - 53
+     - 71
    * - Selection
-     - 55
+     - 54
+     - 72
    * - First beat offered, 4 cycles through the editor
-     - 59
+     - 58
+     - 76
 
 A cut-through entry is selected in the cycle after it is popped, because
 its length-aware check always counts 9,216 octets and runs in a lane of its
 own that never goes stale (a stored entry waits 3 cycles for its own
-length). The table counts nominal steps only. The top-level tests measure at
-most 63 cycles at 1 to 1 Gb/s, so up to 4 cycles go to waits that the table
-does not break down.
+length). The table counts nominal steps only, and the top-level tests have
+measured up to 4 cycles more than the nominal figure. The worst case is 12
+cycles over the target of 64, and the target is met only while the header
+waits at most 6 cycles in the arbiter. Without the preemptable grants that
+the arbiter interleaves with express ones, the header would wait at most 10
+cycles and the first beat would come at cycle 68, still 4 over the target.
 
 Changing CT_ENABLE
 ~~~~~~~~~~~~~~~~~~

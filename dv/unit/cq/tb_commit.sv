@@ -592,7 +592,10 @@ module tb_commit;
       check(enq_valid_o && enq_req_o == last_enq_req, "enqueue dropped or changed before ready");
     end
     if (cand_valid && cut_expected()) begin
-      check(enq_valid_o && enq_req_o.desc.cut, "a frame that can cut through was not cut");
+      check(enq_valid_o && enq_req_o.desc.cut, $sformatf(
+            "stream %0d tag %0h can cut through but was not cut (ok %0d idle %0d pending %0d hold %0d wait %0d late %0d)",
+            cand_stream, cand_tag, dut.u_ct.cand_ok_q, dut.u_ct.idle_ok, dut.u_ct.pending_ok,
+            dut.u_ct.enq_hold_i, dut.u_ct.wait_q, dut.u_ct.late));
       if (int'(ct_count_i[cand_stream/2].beats) == CT_CLAIM_MAX_BEATS) late_edges++;
     end else if (cand_valid && cand_static) begin
       cut_misses++;

@@ -288,6 +288,8 @@ module tb_queue_manager;
 
     // Enqueue, held until ready
     if (!request_held && generate_enq && chance(p_enq)) new_request();
+    // Ready depends on the request's cut flag, so let it settle
+    #0.1;
     if (enq_valid_i && enq_req_i.desc.cut) begin
       check(enq_ready_o, "cut-through request not taken at once");
     end
