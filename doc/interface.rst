@@ -855,9 +855,9 @@ frames already taken but not yet enqueued or discarded have fewer than 16
 copies in all (counted over their destination ports). An express frame then
 waits at commit for at most 24 preemptable copies plus the express frames
 ahead of it. For example, with ports 4 to 7 sending preemptable broadcast of
-64 octets at 10 Gb/s and ports 0 to 3 sending express unicast at 25 Gb/s, no
-express frame is dropped and the preemptable contexts drop the frames that
-don't fit. The preemptable group has no guaranteed share, because any share
+64 octets at 10 Gb/s and ports 0 to 3 sending express unicast at 25 Gb/s,
+express frames must see no drop and leave at their full rate, while the
+preemptable contexts drop the frames that don't fit. The preemptable group has no guaranteed share, because any share
 would be taken from express frames, but express unicast alone can't keep
 commit busy in every cycle.
 
