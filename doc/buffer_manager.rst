@@ -212,6 +212,17 @@ together meets again only in the bank of cell 2, because the next cells lie
 in the next banks and the convoy leaves each bank one side per cycle. Eight
 rows of read-ahead (52 cycles at 25 Gb/s) cover the rest of the frame.
 
+The turnaround table holds for each read, but the two reads of a side share
+one request register, so the second read waits for the first one's grant
+before its own wait starts. A side whose every read waits the full 9 cycles
+gets one cell per 10 cycles, short of one per 6.55 at 25 Gb/s, and
+``tb_tx_port_net`` fails for that reason in its last case, which grants
+every urgent read after exactly 9 cycles (listed in
+``dv/tests/known_failures.txt``). The mid-frame guarantee therefore rests on
+the argument below and on the aligned runs of the unit testbench, not on the
+proof. A hard bound needs a second request register per side towards the
+banks, or a wait of at most 5 cycles per urgent read.
+
 The full-budget bound needs the bank to have stolen no write slot in the 50
 cycles before the urgent reads arrive. A side reads a bank once every eight
 cells, which is 52 cycles at 25 Gb/s, so the sides of one convoy come back to
@@ -394,80 +405,59 @@ Verification
 ------------
 
 ``dv/unit/bm/tb_buffer_manager.sv`` checks every handshake against the bounds
-above. Besides its random, broadcast, admission, pool-dry and reset phases it
-runs the worst alignment in two ways. In the first every cell of every stream
-is in bank 0, and writers, readers and discard lanes ask as fast as they can.
-No read is flagged urgent there, so no write slot is stolen, and the waits
-reach exactly 35 cycles for reads and 41 for writes and discard ops. The
-checks use the stated bounds (35 and 47). In the second every context takes its cells in bank order from bank 0,
-every port receives the same sequence of frame sizes at line rate, and the
-readers model a transmit side with staging reads, two frame reads in flight,
-eight rows of read-ahead and beats taken at line rate. Each side has a MAC
-receive FIFO model checked against 512 octets at 25 Gb/s and 256 below. This
-runs at three speed mixes (ports 0 to 3 at 25 Gb/s and 4 to 7 at 10 Gb/s, all
-at 10 Gb/s, and 25 Gb/s with 1 Gb/s) and once with broadcast only.
+above (49 cycles for writes and discard ops, 35 for reads). Besides its
+random, broadcast, admission, pool-dry and reset phases it runs the worst
+alignment in three ways. In the first every cell of every stream is in bank
+0, and writers, readers and discard lanes ask as fast as they can. No read
+is flagged urgent there, so no write slot is stolen. In the second every
+context takes its cells in bank order from bank 0, every port receives the
+same sequence of frame sizes at line rate, and the readers model a transmit
+side with staging reads, two frame reads in flight, eight rows of read-ahead
+and beats taken at line rate. Each side has a MAC receive FIFO model checked
+against 512 octets at 25 Gb/s and 256 below. This runs at three speed mixes
+(ports 0 to 3 at 25 Gb/s and 4 to 7 at 10 Gb/s, all at 10 Gb/s, and
+25 Gb/s with 1 Gb/s) and once with broadcast only. The third run, aligned
+starts, sends 9,216-octet and 1,518-octet frames from every port to another
+port at 25 Gb/s, so all sides start together with cell 2 of every frame in
+bank 2, and repeats that with the ports skewed by 0, 1, 2, 3, 5, 8 and 13
+cycles. A transmit cell that comes back after the model's line-rate need is
+counted late, and ``tb_bm_storm`` fails on any.
 
-.. list-table:: Seed 1
+In all three the readers model the rules of the transmit read bounds
+section: cell 2 issued in the start cycle with a waiting staging read
+parked, each later read issued as the row naming it returns, the urgent
+flag, and one side per port on the wire.
+
+The admission phases compare ``adm_ok_o`` with a model at idle, including
+the shared pool and headroom boundaries, and an overload phase sets the
+headroom to 24 cells per context, lets the contexts write frames of up to
+24 cells faster than the readers take them, and fails if a frame is
+truncated or none is refused.
+
+.. list-table:: ``tb_buffer_manager``, seed 1
    :header-rows: 1
 
    * - Run
      - Read wait
      - Write wait
      - Receive FIFO peak
+     - Worst transmit slack
    * - One bank
      - 35
      - 41
      - not modeled
+     - not modeled
    * - Storms, all mixes
-     - 12
-     - 15
-     - 97 octets
-
-In the aligned runs the readers also model the rules of the transmit read
-bounds section: cell 2 issued in the start cycle with a waiting staging read
-parked, each later read issued as the row naming it returns, the urgent flag,
-and one side per port on the wire.
-``tb_bm_storm`` runs four storm sets in a row with new size and side
-sequences and fails on any late transmit cell. It passes with seeds 1 to 6:
-
-.. list-table:: ``tb_bm_storm``, 16 runs a seed
-   :header-rows: 1
-
-   * - Seed
-     - Worst transmit slack
-     - Read wait
-     - Write wait
-     - Receive FIFO peak
-   * - 1
-     - 3.1 cycles
+     - 9
      - 14
-     - 17
-     - 107 octets
-   * - 2
-     - 2.1 cycles
+     - 68 octets
+     - 7.1 cycles
+   * - Aligned starts, all skews
+     - 11
      - 12
-     - 17
-     - 107 octets
-   * - 3
-     - 3.1 cycles
-     - 11
-     - 17
-     - 107 octets
-   * - 4
-     - 2.1 cycles
-     - 13
-     - 18
-     - 115 octets
-   * - 5
-     - 3.1 cycles
-     - 13
-     - 17
-     - 82 octets
-   * - 6
-     - 3.1 cycles
-     - 11
-     - 15
-     - 96 octets
+     - 76 octets
+     - 8.1 cycles
 
-Before the stolen write slot seed 3 had two cells 2 that came back 0.9 cycles
-late.
+The headroom overload phase refused 257,527 frames at their first beat and
+truncated none, with at least 326 cells free. ``tb_bm_storm`` (four storm
+sets and the aligned starts) was not run on this version.

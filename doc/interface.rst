@@ -206,11 +206,15 @@ cycles.
 At a frame start cells 0 and 1 come from staging and the read of cell 2 is
 issued in the start cycle, ahead of any staging read that is still waiting.
 Its row is back within 13 cycles of the start, about 4 cycles before the
-first beat of cell 2 is due at 25 Gb/s. Every later read is issued in the cycle the row that
-names it returns. The bound holds for any alignment of the sides as long as
-the cells of a frame lie in consecutive banks, which the buffer manager
-ensures while every bank has free cells. When banks run empty a frame can
-collect several cells in one bank, and the 17-cycle wait then applies.
+first beat of cell 2 is due at 25 Gb/s. Every later read is issued in the
+cycle the row that names it returns. The two reads of a side go through one
+request register, so their waits add up. A side whose every read waits the
+full 9 cycles gets one cell per 10 cycles and runs dry at 25 Gb/s, so the
+mid-frame guarantee rests on the sides of an aligned start passing the
+following banks one by one, which holds while the cells of a frame lie in
+consecutive banks. The buffer manager ensures that while every bank has free
+cells. When banks run empty a frame can collect several cells in one bank,
+and then a side can run dry inside a frame.
 
 Management port
 ---------------

@@ -1436,7 +1436,6 @@ module tb_tx_port
   task automatic schedule_tests();
     int exp_mark;
     int pre_mark;
-    read_bounds();
     ts_req_pct = 30;
     rd_ready_pct = 70;
     sink_ready_pct = 75;
@@ -1491,6 +1490,7 @@ module tb_tx_port
     cfg.cbs_enable <= '0;
     bounded_grant = 1'b0;
     cfg.speed <= SPEED_25G;
+    read_bounds();
 
     if (ts_checked == 0) $fatal(1, "no egress timestamp checked");
     if (stats_checked != frames_done)
