@@ -1,0 +1,81 @@
+// Checks of length-aware gating against the wire time of the front frame,
+// bound into bj_tx_lag by testbenches.
+
+`include "bj_assert.svh"
+
+module bj_tx_assert_lag
+  import bj_pkg::*;
+(
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input bj_speed_e                              speed_i,
+    input bj_desc_t  [NUM_CLASSES-1:0]            front_desc_i,
+    input logic      [NUM_CLASSES-1:0]            front_change_i,
+    input logic      [NUM_CLASSES-1:0][TTC_W-1:0] ttc_i,
+    input logic      [NUM_CLASSES-1:0]            fresh_o,
+    input logic      [NUM_CLASSES-1:0]            fit_o
+);
+
+  localparam int Stages = 3;
+  localparam int LatencyNs = 32;
+  localparam int WireOctets = 20;
+  localparam int CalcW = 48;
+
+  // The rule at twice the rate, so 2.5 Gb/s stays whole:
+  // (L' + 20) * 16 <= (ttc - 32) * 2R
+  function automatic logic fits(input logic [LEN_W-1:0] len, input bj_edit_e edit,
+                                input logic [TTC_W-1:0] ttc, input bj_speed_e speed);
+    logic [CalcW-1:0] sent;
+    logic [CalcW-1:0] rate2;
+    if (len == '0) sent = CalcW'(MAX_FRAME_OCTETS);
+    else if (edit == EDIT_PUSH) sent = CalcW'(len) + CalcW'(4);
+    else if (edit == EDIT_POP && 32'(len) < MIN_FRAME_OCTETS + 4) sent = CalcW'(MIN_FRAME_OCTETS);
+    else if (edit == EDIT_POP) sent = CalcW'(len) - CalcW'(4);
+    else sent = CalcW'(len);
+    case (speed)
+      SPEED_1G: rate2 = CalcW'(2);
+      SPEED_2G5: rate2 = CalcW'(5);
+      SPEED_10G: rate2 = CalcW'(20);
+      default: rate2 = CalcW'(50);
+    endcase
+    return 32'(ttc) >= LatencyNs &&
+        (sent + CalcW'(WireOctets)) * CalcW'(16) <= (CalcW'(ttc) - CalcW'(LatencyNs)) * rate2;
+  endfunction
+
+  // Cycles since reset, to skip the first pass through the stages
+  logic [Stages-1:0] known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      known_q <= '0;
+    end else begin
+      known_q <= {known_q[Stages-2:0], 1'b1};
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+    // A front entry changes only in the cycle after its change is flagged
+    `BJ_ASSERT(LagFrontStable,
+               !front_change_i[c] |=> $stable(front_desc_i[c].len) && $stable(front_desc_i[c].edit))
+    `BJ_ASSERT(LagFreshAfterStages,
+               front_desc_i[c].len != '0 && known_q[Stages-1] |->
+               fresh_o[c] == !($past(front_change_i[c], 1) || $past(front_change_i[c], 2) ||
+                               $past(front_change_i[c], 3)))
+    `BJ_ASSERT(LagFitExact,
+               fresh_o[c] && known_q[Stages-1] |->
+               fit_o[c] == fits(front_desc_i[c].len, front_desc_i[c].edit, $past(ttc_i[c], 3),
+                                $past(speed_i, 3)))
+  end
+
+endmodule
+
+bind bj_tx_lag bj_tx_assert_lag u_tx_assert_lag (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .speed_i       (speed_i),
+    .front_desc_i  (front_desc_i),
+    .front_change_i(front_change_i),
+    .ttc_i         (ttc_i),
+    .fresh_o       (fresh_o),
+    .fit_o         (fit_o)
+);
