@@ -809,17 +809,92 @@ error fails the target.
      - The preemptable side never starts while hold is requested, no side
        starts a class whose gate is closed, that is not staged, not mapped to
        it, short of credit or (where length-aware gating applies) too long,
-       and with preemption inactive the sides never start together.
+       and with preemption inactive the sides never start together. The side
+       mapping and the preemption status change freely, and a class never
+       starts on one side while its frame, or the last beat of its frame, is
+       still on the other.
+   * - ``tx_lag``
+     - ``bj_tx_lag`` with ``BJ_FORMAL`` (2 classes), free time to close,
+       speed and front entries
+     - Whenever a class reads fresh, ``fit`` equals the rule of
+       ``doc/interface.rst`` (length-aware gating) computed exactly in the
+       harness: ``ceil((L' + 20) * 8 / R) + 32 <= ttc``, with ``ttc`` and the
+       speed of three cycles before. A class with a known length reads fresh
+       exactly when its front entry has not changed in the last three cycles.
+       The harness lets a front entry change only in the cycle after
+       ``bj_tx_port`` flags it, and takes lengths up to 9,216 octets.
+   * - ``queue_manager``
+     - ``bj_queue_manager`` with ``BJ_FORMAL`` (2 ports, 2 classes, 16
+       descriptor entries, so the pool is dry at 12 queued copies), free
+       thresholds and pops
+     - Every enqueue handshake is answered exactly once in the next cycle,
+       accepts only destinations it asked for and flags a tail drop for each
+       other one, and each queue's frame count equals the copies accepted
+       less the copies popped.
 
-The same rules are concurrent assertions in the units themselves
+Together ``tx_select`` and ``tx_lag`` give requirement (3) at selection: the
+select proof takes ``fresh`` and ``fit`` as free inputs and shows a start
+needs both, and the lag proof shows what they mean. ``tx_lag`` takes about
+a minute on a loaded machine (16 s of CPU time), the other new jobs a few
+seconds. The hold is proved at selection only. That the editor keeps a
+preemptable first beat back under a hold is the unit assertion
+``EditNoOfferUnderBlock``, checked in simulation.
+
+The same rules are also concurrent assertions in bound checker modules, so
+the full-size unit testbenches check them. ``bj_cq_assert``
+(``rtl/cq/bj_cq_assert.sv``, bound into ``bj_queue_manager`` by
+``tb_queue_manager``) keeps a model of every queue and checks the answers,
+the tail drops, the frame counts, that a valid head belongs to a non-empty
+queue, that each pop shows exactly the oldest copy accepted into that queue
+(fanout and edit included), and that the free count plus the queued copies
+stay within one pending return per queue of the pool.
+``bj_tx_assert_lag`` and ``bj_tx_assert_select`` (``rtl/tx/``, bound by
+``tb_tx_port``) check the fit rule, the freshness and the stable front entry,
+and the other side's class at a start.
+
+Planted faults and tighter bounds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each new job was rerun on an edited copy of its unit (in ``build/``, never in
+the tree), and each failed there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Fault in the copy
+     - Result
+   * - ``tx_select``
+     - The eligibility term no longer checks ``prev`` of the other side
+     - Fails at once (PDR), on the new assertion against the other side's
+       last beat
+   * - ``tx_lag``
+     - At 2.5 Gb/s the scaled margin is one larger (``5 * margin + 1``)
+     - Fails in the base case at step 4 and in induction
+   * - ``queue_manager``
+     - A tail drop follows the threshold check only, so a copy refused
+       because the pool is dry is not flagged
+     - Fails in the base case at step 16, after the pool has run dry
+
+None of these jobs proves a cycle bound, so there is no tighter run.
+
+The older rules are concurrent assertions in the units themselves
 (``ReadCountNotPastFanout``, ``FreeListCountExact``, ``SelNoPreStartUnderHold``,
 ``SelStartGateOpen`` and the rest), which every simulation checks, and
 ``tb_buffer_manager`` checks the bank bounds on every handshake.
 
-The proofs are per unit. The ownership of a cell across the receive
-contexts, commit, the queues and the read counts, the queue order, the
-express delay bound end to end, and the gate engine's cycle-boundary rule
-are checked by simulation only; no proof covers them yet.
+The proofs are per unit and do not yet cover the order of the queues. We ran
+the queue manager harness with one tracked enqueue and a count of the copies
+ahead of it in each queue, and with a free count that must account for every
+queued copy and pending return. PDR had decided neither after about seven
+minutes of CPU time, even with the frame thresholds held at 2. The order
+needs the length of each linked list in the entry RAM and the free count
+needs the pending return of every queue, and the harness sees neither at the
+ports. They are checked by
+simulation only (``bj_cq_assert`` and the unit's own ``PopInOrder``), as are
+the ownership of a cell across the receive contexts, commit, the queues and
+the read counts, the express delay bound end to end and the gate engine's
+cycle-boundary rule.
 
 Assumptions
 -----------
