@@ -8,13 +8,13 @@
 module bj_fv_queue_manager
   import bj_pkg::*;
 (
-    input logic                                                 clk_i,
-    input logic                                                 rst_ni,
-    input logic                                                 enq_valid_i,
-    input bj_enq_req_t                                          enq_req_i,
-    input logic        [NUM_PORTS-1:0][NUM_CLASSES-1:0]         pop_i,
-    input logic        [NUM_CLASSES-1:0][CELL_CNT_W-1:0]        cell_threshold_i,
-    input logic        [NUM_CLASSES-1:0][DESC_CNT_W-1:0]        frame_threshold_i
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
+    input logic                                           enq_valid_i,
+    input bj_enq_req_t                                    enq_req_i,
+    input logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0] pop_i,
+    input logic        [NUM_CLASSES-1:0][ CELL_CNT_W-1:0] cell_threshold_i,
+    input logic        [NUM_CLASSES-1:0][ DESC_CNT_W-1:0] frame_threshold_i
 );
 
   localparam int PortCountW = $clog2(NUM_PORTS + 1);

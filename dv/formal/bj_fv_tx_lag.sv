@@ -7,13 +7,13 @@
 module bj_fv_tx_lag
   import bj_pkg::*;
 (
-    input logic                                     clk_i,
-    input logic                                     rst_ni,
-    input bj_speed_e                                speed_i,
-    input logic      [NUM_CLASSES-1:0][LEN_W-1:0]   len_i,
-    input bj_edit_e  [NUM_CLASSES-1:0]              edit_i,
-    input logic      [NUM_CLASSES-1:0]              change_i,
-    input logic      [NUM_CLASSES-1:0][TTC_W-1:0]   ttc_i
+    input logic                                   clk_i,
+    input logic                                   rst_ni,
+    input bj_speed_e                              speed_i,
+    input logic      [NUM_CLASSES-1:0][LEN_W-1:0] len_i,
+    input bj_edit_e  [NUM_CLASSES-1:0]            edit_i,
+    input logic      [NUM_CLASSES-1:0]            change_i,
+    input logic      [NUM_CLASSES-1:0][TTC_W-1:0] ttc_i
 );
 
   localparam int Stages = 3;
@@ -100,10 +100,10 @@ module bj_fv_tx_lag
     else if (edit == EDIT_POP) sent = CalcW'(len) - CalcW'(4);
     else sent = CalcW'(len);
     case (speed)
-      SPEED_1G: rate2 = CalcW'(2);
+      SPEED_1G:  rate2 = CalcW'(2);
       SPEED_2G5: rate2 = CalcW'(5);
       SPEED_10G: rate2 = CalcW'(20);
-      default: rate2 = CalcW'(50);
+      default:   rate2 = CalcW'(50);
     endcase
     return 32'(ttc) >= LatencyNs &&
         (sent + CalcW'(WireOctets)) * CalcW'(16) <= (CalcW'(ttc) - CalcW'(LatencyNs)) * rate2;
@@ -117,8 +117,8 @@ module bj_fv_tx_lag
                                change_past_q[2][c] == 1'b0));
         end
         if (fresh[c]) begin
-          assert (fit[c] == fits(len_i[c], edit_i[c], ttc_past_q[Stages-1][c],
-                                 speed_past_q[Stages-1]));
+          assert (fit[c] ==
+                  fits(len_i[c], edit_i[c], ttc_past_q[Stages-1][c], speed_past_q[Stages-1]));
         end
       end
     end

@@ -99,8 +99,7 @@ module bj_cq_assert
                  tail_drop_o[p][c] == (enq_rsp_valid_o && fired_req_q.dest[p] &&
                                        !enq_rsp_accept_o[p] &&
                                        fired_req_q.desc.qclass == bj_class_t'(c)))
-      `BJ_ASSERT(QmFramesCounted,
-                 32'(queue_frames_o[p][c]) == held[p][c] + 32'(arrive[p][c]))
+      `BJ_ASSERT(QmFramesCounted, 32'(queue_frames_o[p][c]) == held[p][c] + 32'(arrive[p][c]))
       `BJ_ASSERT(QmHeadQueued, head_valid_o[p][c] |-> !empty[p][c])
       `BJ_ASSERT(QmPopInOrder, pop[p][c] |-> front_match[p][c])
     end

@@ -6,17 +6,17 @@
 module bj_tx_assert_select
   import bj_pkg::*;
 (
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        sw_hold_i,
-    input logic                        sched_hold_i,
-    input logic                        hold_req_o,
-    input logic      [  NUM_SIDES-1:0] busy_i,
-    input bj_class_t [  NUM_SIDES-1:0] busy_class_i,
-    input logic      [  NUM_SIDES-1:0] prev_i,
-    input bj_class_t [  NUM_SIDES-1:0] prev_class_i,
-    input logic      [  NUM_SIDES-1:0] start_o,
-    input bj_class_t [  NUM_SIDES-1:0] start_class_o
+    input logic                      clk_i,
+    input logic                      rst_ni,
+    input logic                      sw_hold_i,
+    input logic                      sched_hold_i,
+    input logic                      hold_req_o,
+    input logic      [NUM_SIDES-1:0] busy_i,
+    input bj_class_t [NUM_SIDES-1:0] busy_class_i,
+    input logic      [NUM_SIDES-1:0] prev_i,
+    input bj_class_t [NUM_SIDES-1:0] prev_class_i,
+    input logic      [NUM_SIDES-1:0] start_o,
+    input bj_class_t [NUM_SIDES-1:0] start_class_o
 );
 
   `BJ_ASSERT(SelHoldFollowsSources, hold_req_o == ($past(sw_hold_i) || sched_hold_i))
