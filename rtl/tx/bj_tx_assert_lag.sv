@@ -33,24 +33,34 @@ module bj_tx_assert_lag
     else if (edit == EDIT_POP) sent = CalcW'(len) - CalcW'(4);
     else sent = CalcW'(len);
     case (speed)
-      SPEED_1G: rate2 = CalcW'(2);
+      SPEED_1G:  rate2 = CalcW'(2);
       SPEED_2G5: rate2 = CalcW'(5);
       SPEED_10G: rate2 = CalcW'(20);
-      default: rate2 = CalcW'(50);
+      default:   rate2 = CalcW'(50);
     endcase
     return 32'(ttc) >= LatencyNs &&
         (sent + CalcW'(WireOctets)) * CalcW'(16) <= (CalcW'(ttc) - CalcW'(LatencyNs)) * rate2;
   endfunction
 
-  // Cycles since reset, to skip the first pass through the stages
+  // Cycles since reset, to skip the first pass through the stages, and
+  // changes flagged in the last three cycles
   logic [Stages-1:0] known_q;
+  logic [Stages-1:0][NUM_CLASSES-1:0] change_past_q;
+  logic [NUM_CLASSES-1:0] changed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       known_q <= '0;
+      change_past_q <= '0;
     end else begin
       known_q <= {known_q[Stages-2:0], 1'b1};
+      change_past_q <= {change_past_q[Stages-2:0], front_change_i};
     end
+  end
+
+  always_comb begin
+    changed = '0;
+    for (int i = 0; i < Stages; i++) changed = changed | change_past_q[i];
   end
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
@@ -58,13 +68,11 @@ module bj_tx_assert_lag
     `BJ_ASSERT(LagFrontStable,
                !front_change_i[c] |=> $stable(front_desc_i[c].len) && $stable(front_desc_i[c].edit))
     `BJ_ASSERT(LagFreshAfterStages,
-               front_desc_i[c].len != '0 && known_q[Stages-1] |->
-               fresh_o[c] == !($past(front_change_i[c], 1) || $past(front_change_i[c], 2) ||
-                               $past(front_change_i[c], 3)))
+               front_desc_i[c].len != '0 && known_q[Stages-1] |-> fresh_o[c] == !changed[c])
     `BJ_ASSERT(LagFitExact,
-               fresh_o[c] && known_q[Stages-1] |->
-               fit_o[c] == fits(front_desc_i[c].len, front_desc_i[c].edit, $past(ttc_i[c], 3),
-                                $past(speed_i, 3)))
+               fresh_o[c] && known_q[Stages-1] |-> fit_o[c] == fits(
+                   front_desc_i[c].len, front_desc_i[c].edit, $past(ttc_i[c], 3), $past(speed_i, 3)
+               ))
   end
 
 endmodule
