@@ -425,9 +425,15 @@ in order, so a later frame never makes an earlier one of its context
 uncertain. A frame that ends in error, or over its stream's max
 SDU, gets a stomped copy when it cuts through and none when it is stored.
 
+With ``rx_burst`` set for a port, its receive MAC model fills its FIFO at one
+beat per cycle without gaps, as a MAC that holds whole frames would. The
+decision of such a frame can come after more than ``CT_CLAIM_MAX_BEATS``
+beats, so the model predicts "either" where it would otherwise predict a
+cut.
+
 A stored frame with n copies holds the queue manager's enqueue port for n - 1
-cycles while its copies are linked. A cut-through request decided meanwhile
-waits, and a decision that finds a request waiting from an earlier cycle is
+cycles while its copies are linked. A stored frame offered meanwhile waits,
+and a decision that finds a request waiting from an earlier cycle is
 refused. The model therefore makes a decision of another context "either"
 when it may fall into such a link, which it places from 16 cycles after the
 stored frame's last beat over 32 cycles of commit delay plus one cycle per
@@ -533,6 +539,16 @@ speed pair is printed as ``FIGURE ct_latency_<in>_to_<out>``.
        and a 64-octet host broadcast to all eight network ports is linked
        around the decision. Every cut copy must start within 64 cycles, and
        at least a third of the 1 Gb/s frames must cut through
+   * - ``ct_claim_late``
+     - Port 0's MAC sends three short frames and a 3,000-octet frame to
+       port 1 at one beat per cycle, eight times. In every other round the
+       MACs of ports 1 to 7 send short frames on both contexts at one beat
+       per cycle from 40 cycles before, so the long frame's header waits
+       behind the short ones in its header FIFO. Alone, the long frame must
+       cut through and ``CT_LATE_COUNT`` must not move. Under load the count
+       must rise by one exactly when the frame was stored, and at least one
+       of the four loaded rounds must be late. The short frames have no
+       destination
    * - ``ct_reset_replay``
      - Reset while a 9,216-octet group copy goes out at 1 Gb/s, twice while
        the frame still comes in and twice after it has, then a frame of the

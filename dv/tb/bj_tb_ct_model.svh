@@ -18,7 +18,7 @@ localparam int CT_PENDING_CLEAR = 64;
 localparam int CT_GATE_MARGIN_NS = 50;
 
 // A stored frame with n copies holds the queue manager's enqueue port for n - 1 cycles after
-// its handshake. A cut-through request decided then waits, and a decision that finds a request
+// its handshake. A stored frame offered then waits, and a decision that finds a request
 // waiting from an earlier cycle is refused. The link window of such a frame runs from its
 // earliest enqueue over CT_LINK_SLACK cycles of commit delay and its copies.
 localparam int CT_LINK_SLACK = 32;
@@ -262,6 +262,12 @@ class bj_ct_model;
           pred = CT_EITHER;
         end
       end
+    end
+
+    // Faster than the line rate the decision can come after the ring has lost the first beat
+    if (pred == CT_CUT && rx_burst[p]) begin
+      why  = "delivered at one beat per cycle, so the decision may be late";
+      pred = CT_EITHER;
     end
     return pred;
   endfunction

@@ -1330,6 +1330,8 @@ package bj_tb_pkg;
   bj_frame mgmt_pending[$];
   int wire_speed[NUM_NET_PORTS];
   bit rx_preempt_en[NUM_NET_PORTS];
+  // A receive MAC that delivers at one beat per cycle, faster than its line rate
+  bit rx_burst[NUM_NET_PORTS];
   bit preempt_active[NUM_NET_PORTS];
   int tx_backpressure_pct[NUM_PORTS];
   bit tx_stall[NUM_PORTS][NUM_SIDES];

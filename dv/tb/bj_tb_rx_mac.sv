@@ -87,6 +87,13 @@ module bj_tb_rx_mac
     credit += rate_of(wire_speed[PORT]);
     budget = credit / RATE_ONE;
     credit -= budget * RATE_ONE;
+    // A burst fills the FIFO by one beat per cycle, without gaps, as far as it has room
+    if (rx_burst[PORT]) begin
+      budget = fifo_size() - fifo_level[SIDE_EXP] - fifo_level[SIDE_PRE];
+      if (budget > KEEP_W) budget = KEEP_W;
+      gap = 0;
+      credit = 0;
+    end
     while (budget > 0) begin
       int count;
       int remaining;

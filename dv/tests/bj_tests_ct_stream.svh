@@ -420,6 +420,70 @@ task test_ct_latency_worst();
         slow_sent));
 endtask
 
+// Late decisions. Port 0's MAC sends three short frames and then a long one to port 1, all
+// at one beat per cycle, so the long frame's header waits in its context's header FIFO behind
+// the short ones. In the loaded rounds the MACs of ports 1 to 7 send short frames on both
+// contexts at one beat per cycle from 40 cycles before, which keeps the header arbiter busy.
+// Each short header then waits about 16 cycles, and the long frame has more than 48 beats
+// stored at its decision, so it must be stored and counted. Alone, the same burst cuts
+// through. The short frames go to their own port's station, so they have no destination.
+localparam int LATE_SHORT_FRAMES = 3;
+localparam int LATE_LOAD_FRAMES = 24;
+localparam int LATE_LOAD_LEAD = 40;
+
+task test_ct_claim_late();
+  logic [31:0] count_before;
+  logic [31:0] count_after;
+  int late_total;
+  int stored_total;
+  ct_setup(ct_fast_speeds);
+  reg_expect(REG_CT_LATE_COUNT, 0, "CT_LATE_COUNT after reset");
+  late_total = 0;
+  stored_total = 0;
+  for (int round = 0; round < 8; round++) begin
+    bit loaded;
+    bj_frame long_frame;
+    longint t;
+    loaded = round % 2;
+    reg_read(REG_CT_LATE_COUNT, count_before);
+    t = cycle + 20;
+    for (int p = 0; p < NUM_NET_PORTS; p++) rx_burst[p] = (p == 0) || loaded;
+    if (loaded)
+      for (int p = 1; p < NUM_NET_PORTS; p++)
+        for (int k = 0; k < LATE_LOAD_FRAMES; k++)
+          send(p, k % 2, sized_frame(MIN_FRAME_OCTETS, station_mac(p), p), t);
+    for (int k = 0; k < LATE_SHORT_FRAMES; k++)
+      ct_send(0, sized_frame(MIN_FRAME_OCTETS, station_mac(0), 0), t + LATE_LOAD_LEAD);
+    long_frame = ct_frame(3000, 1, 0);
+    ct_send(0, long_frame, t + LATE_LOAD_LEAD);
+    wait_quiet();
+    foreach (rx_burst[p]) rx_burst[p] = 0;
+    reg_read(REG_CT_LATE_COUNT, count_after);
+    check(tx_start_cycle.exists(longint'(long_frame.id) * 16 + 1), $sformatf(
+          "round %0d: id %0d never left port 1", round, long_frame.id));
+    if (!loaded) begin
+      check(ct_cut(long_frame, 1), $sformatf(
+            "round %0d: id %0d did not cut through with the header arbiter idle", round,
+            long_frame.id));
+      check(count_after == count_before, $sformatf(
+            "round %0d: CT_LATE_COUNT went from %0d to %0d with the header arbiter idle", round,
+            count_before, count_after));
+    end else begin
+      int stored;
+      stored = !ct_cut(long_frame, 1);
+      check(count_after - count_before == 32'(stored), $sformatf(
+            "round %0d: CT_LATE_COUNT went from %0d to %0d, and id %0d was %s", round,
+            count_before, count_after, long_frame.id, stored ? "stored" : "cut through"));
+      late_total += int'(count_after - count_before);
+      stored_total += stored;
+    end
+  end
+  $display("FIGURE ct_claim_late %0d of 4 long frames behind a busy header arbiter were late",
+           late_total);
+  check(late_total > 0, "no decision was late, the test did not reach the refusal");
+  ct_finish();
+endtask
+
 task run_ct_stream_test(string name);
   case (name)
     "ct_mcast_speeds": test_ct_mcast_speeds();
@@ -428,6 +492,7 @@ task run_ct_stream_test(string name);
     "ct_reset_replay": test_ct_reset_replay();
     "start_align": test_start_align();
     "ct_latency_worst": test_ct_latency_worst();
+    "ct_claim_late": test_ct_claim_late();
     default: run_sched_test(name);
   endcase
 endtask
