@@ -571,19 +571,19 @@ exist yet, and ``start_align`` ran with an earlier stimulus that did not aim
 the contexts' cells at one bank. After the merge ``ct_mcast_speeds``,
 ``ct_release``, ``ct_back_to_back``, ``ct_latency_worst`` and
 ``ct_reset_replay`` pass. The worst 1 to 1 Gb/s latency of
-``ct_latency_worst`` was 61 cycles before the merge.
+``ct_latency_worst`` was 61 cycles before the merge and 62 after it.
 
 ``ct_claim_late`` fails in its first round, which has no load. Its three
 short frames still await commit when the long frame behind them is decided,
 so the long frame is stored for its pending count. That is a fault of the
 test, which needs a gap before the long frame, and the loaded rounds were not
-reached. ``start_align`` fails in a round that aims every context at one
-bank. The preemptable side of port 3 runs dry 12 cycles after its first beat,
-which it offered at the gate opening, 3 cycles before the express side of the
-same port, whose class waits 3 cycles for its length check. The transmit MAC
-model keeps the preemptable frame on the wire until 64 octets are sent, and
-the switch no longer flags that side's reads urgent once the express frame is
-in flight. This is not traced further.
+reached. ``start_align`` fails at cycle 51,605, in one of its early rounds.
+The preemptable side of port 3 runs dry 12 cycles after its first beat, at
+octet 112. A likely cause, not traced, is that the preemptable side starts at
+the gate opening a few cycles before the express side, whose class waits for
+its length check, so the MAC model still sends the preemptable frame while
+the switch no longer flags that side's reads urgent because an express frame
+is in flight.
 
 The whole suite was run on the merged design with the transmit MAC model
 treating a gap in mid-frame as an error, the receive FIFOs sized by speed and
