@@ -712,6 +712,46 @@ timestamps were run on the merged design:
    * - ``irq``, ``egress_ts``, ``regs``
      - Pass
 
+Overload and isolation
+----------------------
+
+The model does not predict receive, truncation or queue drops, so
+``storm_isolation`` and ``overload_whole`` book them after the traffic from
+the counters and the scoreboard. A frame that left no copy is one of them,
+and the tests give each port's counts to its frames without a copy before
+comparing every counter. In ``storm_isolation`` every frame of a storm port
+has the same length, cast and class, so the choice of frames does not change
+a counter. A truncated storm frame of two cells is counted with 64 octets.
+In the first phase of ``overload_whole`` every frame without a copy must be
+an admission refusal, and in the jumbo phase the model takes the octet and
+size counters of the truncated frames within the bounds given above.
+
+The tests were first run on this branch before the designers' changes were
+merged:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seen
+   * - ``storm_isolation``
+     - Pass. 1.176 copies offered per cycle, every express egress 100 % with
+       no idle and no preemptable octet, 299 commit-full drops on the
+       preemptable contexts, 56,579 tail drops. Classes 0 and 1 lose most of
+       their frames, because the 10 Gb/s egresses serve classes 2 and 3 first
+       and the express egresses never send a preemptable frame
+   * - ``overload_whole``
+     - Fails. Port 0 truncated 208 frames of at most 1,518 octets and refused
+       5, since admission had no headroom yet
+   * - ``psfp_yellow``
+     - Fails. The first yellow frame leaves egress 1 with DEI 0
+   * - ``psfp_wildcard``
+     - Fails. A filter entry loses ``WILDCARD`` and ``PRIORITY`` on read-back
+
+Adding the filter bits to the model also made ``ct_cond_psfp`` pass, since
+the model had dropped ``BLOCK_OVERSIZE`` from every filter write and the
+read-back then differed from the design.
+
 Planned cases
 -------------
 
