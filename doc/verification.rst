@@ -406,7 +406,7 @@ Tests
        counted in ``TAIL_DROP`` of its egress and class, in the register and
        the class statistics. All counters are then compared with the model
      - Queues and admission, Express delay
-     - See "Overload and isolation"
+     - Passes
    * - ``overload_whole``
      - Ports 0 and 1 send 64 to 1,518-octet frames of one class to port 2 at
        25 Gb/s for 60,000 cycles. An express reserve of 1,500 cells, which no
@@ -418,7 +418,7 @@ Tests
        counts must add up per port, and a truncated frame must be counted
        with a whole number of cells short of its length
      - Queues and admission
-     - See "Overload and isolation"
+     - Passes
    * - ``psfp_yellow``
      - Meters without refill on VID-tagged unicast, broadcast (port 3 takes
        it untagged), untagged and priority-tagged frames. The yellow copies
@@ -428,7 +428,7 @@ Tests
        the excess bucket is empty, with committed tokens left. The model must
        mark exactly 32 copies
      - Per-stream filtering and policing
-     - See "Overload and isolation"
+     - Passes
    * - ``psfp_wildcard``
      - Wildcard filters for PCP 1, 3 and 6 beside three identified streams:
        the lower of two wildcards of one priority wins, a disabled wildcard is
@@ -438,7 +438,7 @@ Tests
        turns frames red, PCP 5 has no wildcard, and a trapped frame is never
        filtered. All 256 filter rows are compared with the model
      - Per-stream filtering and policing
-     - See "Overload and isolation"
+     - Passes
 
 Cut-through
 -----------
@@ -747,6 +747,25 @@ merged:
      - Fails. The first yellow frame leaves egress 1 with DEI 0
    * - ``psfp_wildcard``
      - Fails. A filter entry loses ``WILDCARD`` and ``PRIORITY`` on read-back
+
+After merging the commit, buffer manager and stream filtering changes, all
+four pass at their seeds (61 to 64), each in under 90 s of wall time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seen
+   * - ``storm_isolation``
+     - Pass. Every express egress 100 % over 52,000 cycles, 1,329 frames each,
+       304 commit-full drops and 56,543 tail drops on the preemptable side,
+       no express drop
+   * - ``overload_whole``
+     - Pass. 615 frames refused whole and none truncated in the first phase.
+       With a headroom of 32 cells, 24 of the 72 jumbo frames were truncated
+       and none refused
+   * - ``psfp_yellow``, ``psfp_wildcard``
+     - Pass
 
 Adding the filter bits to the model also made ``ct_cond_psfp`` pass, since
 the model had dropped ``BLOCK_OVERSIZE`` from every filter write and the
