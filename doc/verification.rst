@@ -418,7 +418,7 @@ Tests
        counted in ``TAIL_DROP`` of its egress and class, in the register and
        the class statistics. All counters are then compared with the model
      - Queues and admission, Express delay
-     - See "Overload and isolation"
+     - Passes
    * - ``overload_whole``
      - Ports 0 and 1 send 64 to 1,518-octet frames of one class to port 2 at
        25 Gb/s for 60,000 cycles. An express reserve of 1,500 cells, which no
@@ -430,7 +430,7 @@ Tests
        counts must add up per port, and a truncated frame must be counted
        with a whole number of cells short of its length
      - Queues and admission
-     - See "Overload and isolation"
+     - Passes
    * - ``psfp_yellow``
      - Meters without refill on VID-tagged unicast, broadcast (port 3 takes
        it untagged), untagged and priority-tagged frames. The yellow copies
@@ -440,7 +440,7 @@ Tests
        the excess bucket is empty, with committed tokens left. The model must
        mark exactly 32 copies
      - Per-stream filtering and policing
-     - See "Overload and isolation"
+     - Passes
    * - ``psfp_wildcard``
      - Wildcard filters for PCP 1, 3 and 6 beside three identified streams:
        the lower of two wildcards of one priority wins, a disabled wildcard is
@@ -450,7 +450,7 @@ Tests
        turns frames red, PCP 5 has no wildcard, and a trapped frame is never
        filtered. All 256 filter rows are compared with the model
      - Per-stream filtering and policing
-     - See "Overload and isolation"
+     - Passes
 
 Cut-through
 -----------
@@ -802,6 +802,65 @@ timestamps were run on the merged design:
        octets stored, as the model now predicts
    * - ``irq``, ``egress_ts``, ``regs``
      - Pass
+
+Overload and isolation
+----------------------
+
+The model does not predict receive, truncation or queue drops, so
+``storm_isolation`` and ``overload_whole`` book them after the traffic from
+the counters and the scoreboard. A frame that left no copy is one of them,
+and the tests give each port's counts to its frames without a copy before
+comparing every counter. In ``storm_isolation`` every frame of a storm port
+has the same length, cast and class, so the choice of frames does not change
+a counter. A truncated storm frame of two cells is counted with 64 octets.
+In the first phase of ``overload_whole`` every frame without a copy must be
+an admission refusal, and in the jumbo phase the model takes the octet and
+size counters of the truncated frames within the bounds given above.
+
+The tests were first run on this branch before the designers' changes were
+merged:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seen
+   * - ``storm_isolation``
+     - Pass. 1.176 copies offered per cycle, every express egress 100 % with
+       no idle and no preemptable octet, 299 commit-full drops on the
+       preemptable contexts, 56,579 tail drops. Classes 0 and 1 lose most of
+       their frames, because the 10 Gb/s egresses serve classes 2 and 3 first
+       and the express egresses never send a preemptable frame
+   * - ``overload_whole``
+     - Fails. Port 0 truncated 208 frames of at most 1,518 octets and refused
+       5, since admission had no headroom yet
+   * - ``psfp_yellow``
+     - Fails. The first yellow frame leaves egress 1 with DEI 0
+   * - ``psfp_wildcard``
+     - Fails. A filter entry loses ``WILDCARD`` and ``PRIORITY`` on read-back
+
+After merging the commit, buffer manager and stream filtering changes, all
+four pass at their seeds (61 to 64), each in under 90 s of wall time:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seen
+   * - ``storm_isolation``
+     - Pass. Every express egress 100 % over 52,000 cycles, 1,329 frames each,
+       304 commit-full drops and 56,543 tail drops on the preemptable side,
+       no express drop
+   * - ``overload_whole``
+     - Pass. 615 frames refused whole and none truncated in the first phase.
+       With a headroom of 32 cells, 24 of the 72 jumbo frames were truncated
+       and none refused
+   * - ``psfp_yellow``, ``psfp_wildcard``
+     - Pass
+
+Adding the filter bits to the model also made ``ct_cond_psfp`` pass, since
+the model had dropped ``BLOCK_OVERSIZE`` from every filter write and the
+read-back then differed from the design.
 
 Planned cases
 -------------
