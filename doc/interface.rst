@@ -1580,12 +1580,15 @@ with a 3.125 ns increment, time_o reading 1,000.0 ns, 1,003.125 ns and
 1,006.25 ns in three cycles, a change at 1,001 ns shows in the second cycle.
 This holds for lists of 1 to 256 entries and for every entry that lasts at
 least 32 cycles (100 ns at the reset increment). An entry shorter than that
-can delay the next change by up to 32 cycles, because the engine fetches each
-entry from RAM while the one before it runs. That takes up to 12 cycles for a
-port list and up to 22 for a stream gate list, which waits for the RAM it
-shares with 15 other lists (38 when the list's own read of the new list's
-entry 0 goes first, right after a change time is set). Later changes stay on their own times, and no
-change is lost or repeated.
+can delay the next change by up to 32 cycles, because the engine finds and
+fetches each entry while the one before it runs. That takes up to about 24
+cycles for either kind of list, because every list shares its next-change
+calculator with 15 other lists (the figure follows from the arbitration and
+is not measured). The read of the new list's entry 0 after a change time is
+set waits behind the walkers' reads, so it does not add to this figure. A
+cycle start, a swap and the restart after a step land exactly even when they
+come a few nanoseconds after an entry start. Later changes stay on their own
+times, and no change is lost or repeated.
 
 Config change
 ~~~~~~~~~~~~~

@@ -5,10 +5,11 @@ The engine holds the time counter and runs every gate control list of the
 switch: one list for each network port (eight gates, hold and release) and
 one for each of the 64 stream gates. Each list is a ``bj_gate_list`` with its
 own walkers. A port list has its own two RAM banks, and the stream gate lists
-keep theirs in four RAMs shared by 16 lists each. The lists share one sequential calculator for
-the change time arithmetic, and one step controller that moves the counter and
-every schedule together. The rules seen from outside are in the "Scheduled
-traffic" section of ``doc/interface.rst``.
+keep theirs in four RAMs shared by 16 lists each. The lists share one
+sequential calculator for the change times and the roll-forward, five
+pipelined next-change calculators for the walkers, and one step controller
+that moves the counter and every schedule together. The rules seen from
+outside are in the "Scheduled traffic" section of ``doc/interface.rst``.
 
 .. code-block:: text
 
@@ -17,26 +18,32 @@ traffic" section of ``doc/interface.rst``.
                  |    bj_gate_math (shared)
                  v
    reg/tbl --> bj_time_gate --> bj_gate_list x 8 (port) --> port_gate_o
-                              \-> bj_gate_list x 64 (stream) --> sgate_o
-                                       |
-                                   bj_gate_bank x 4 (16 lists each)
+                   |          \-> bj_gate_list x 64 (stream) --> sgate_o
+                   |                   |
+                   |               bj_gate_bank x 4 (16 lists each)
+                   \-> bj_gate_calc x 5 (ports, then 16 stream gates each)
 
 Linear time
 -----------
 
-Schedules are kept in nanoseconds since the epoch, modulo 2^64, and two times
-are compared through the sign of their difference. The counter keeps this
-linear copy (``lin``) next to the seconds and nanoseconds and adds the same
-increment to both, so an interval is one 64-bit add and a comparison one
-subtract. The linear copy is rebuilt by a 48-step shift-and-add after a
-``SET``, a step that no list sees, or a roll-over of the 48-bit seconds.
-During the rebuild (51 cycles) ``lin_valid`` is low and no change time is
-computed.
+Schedules are kept in nanoseconds, modulo 2^64, and two times are compared
+through the sign of their difference. The counter keeps a linear copy
+(``lin``) next to the seconds and nanoseconds and adds the same increment to
+both. The linear copy is rebuilt by a 48-step shift-and-add after a ``SET``,
+a step that no list sees, or a roll-over of the 48-bit seconds. During the
+rebuild (51 cycles) ``lin_valid`` is low and no change time is computed.
 
-Every walker compares its next change time with ``lin + inc``, that is the
-time of the next cycle, and loads the new entry at the clock edge. The entry
-is therefore on the outputs in the first cycle whose time is at or after its
-start, with no extra register stage to compensate.
+The lists do not use ``lin`` directly. ``bj_time_gate`` keeps a schedule
+time (``sched``) that adds the same increment every cycle but skips armed
+steps. Every list time is held in schedule time, so an armed step moves no
+list register at all. The step controller converts each change time from
+``lin`` when it hands it to a list, using the difference ``lin - sched``,
+and takes the step itself off a restart that was found in the new time base.
+
+Every walker compares its slot times with ``sched + inc``, that is the
+schedule time of the next cycle, and loads the new entry at the clock edge.
+The entry is therefore on the outputs in the first cycle whose time is at or
+after its start, with no extra register stage to compensate.
 
 Lists and banks
 ---------------
@@ -56,22 +63,23 @@ A port list keeps its banks in two ``bj_ram_tp`` of its own, one read a
 cycle each. A stream gate list has only 32 rows of 37 bits per bank, so 16
 lists share one ``bj_gate_bank``: a ``bj_ram_tp`` of 1,024 rows (list, bank,
 entry) with one read and one write a cycle, each granted round robin. A
-shared list offers one read at a time, and its reads for the walker and the
-swap entry are marked urgent and go ahead of copy-back and table reads of the
-other lists. A walker therefore waits at most 15 cycles for its read, and the
-walker has the next entry ready 22 cycles after a change at the latest,
-inside the 32-cycle minimum interval. A
-shared list's copy-back reads a row, then waits for the write of that row, so
-it takes about 3 cycles a row, and a table write completes when the write is
+shared list offers one read at a time. Its walker reads are marked urgent and
+go ahead of the swap entry reads, copy-back and table reads of the group. We
+keep the swap entry read out of the urgent class because a step or a new
+change time makes all 16 lists ask for it in the same cycle, and it is not
+needed before the change, which is at least the setup lead away. A shared
+list's copy-back reads a row, then waits for the write of that row, so it
+takes about 3 cycles a row, and a table write completes when the write is
 granted. After reset each group clears its 1,024 rows before the engine
 reports ``init_done``.
 
 A port row is 306 bits: interval, gate states and operation, then eight
-32-bit close offsets and a never mask (``bj_port_row_t``). A stream gate row
-is 37 bits. The readers of a bank are served in fixed priority: the swap entry read, main
-walker, advance walker, close offset pass, copy-back, then table reads. Table writes,
-the pass and the copy-back never overlap, because the admin bank is locked
-for the latter two.
+32-bit close offsets and a never mask (``bj_port_row_t``). The advance walker
+keeps only the first 42 bits (``bj_port_entry_t``). A stream gate row is 37
+bits. The readers of a bank are served in fixed priority: main walker,
+advance walker, swap entry read, close offset pass, copy-back, then table
+reads. Table writes, the pass and the copy-back never overlap, because the
+admin bank is locked for the latter two.
 
 Config change
 -------------
@@ -108,26 +116,56 @@ jobs of 186 cycles and one step of up to 10,500 cycles, under 25,000 cycles.
 Walker
 ------
 
-``bj_gate_walker`` holds the running entry and the next one in flops with the
-time the next one starts. After each change it works out the following entry
-in three cycles (ends of entry and cycle, cycle end choice, next index), reads
-it and waits ``SETTLE`` cycles so that the time to close unit has its close
-times ready. The loop takes about 10 cycles plus the RAM port wait, which is
-well inside the 32-cycle minimum interval.
+``bj_gate_walker`` keeps in flops only what it needs to land the next two
+changes of its list exactly:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Contents
+   * - Running entry
+     - Index, interval, bank and entry 0 of the running bank
+   * - Next slot
+     - Start time and row of the following entry of the running cycle,
+       with a comparator
+   * - Cycle slot
+     - Time of the next cycle start with a comparator, and whether it loads
+       entry 0 of the running bank (end of its own cycle) or the pending
+       bank's entry 0 that the list keeps (swap or restart)
+
+The two slots fire on their own, so a cycle start that falls two clocks after
+an entry boundary, or a last entry cut to a few nanoseconds by the cycle
+time, lands exactly. When both are due in one clock the cycle slot wins and
+the next entry is passed over.
+
+After every change, and whenever the list sets or moves its change time,
+the walker sends its running entry to a ``bj_gate_calc``. Port lists share
+one calculator for their 16 main and advance walkers, and each group of 16
+stream gates has its own. A calculator takes one job a cycle, round robin,
+and answers four cycles later with the natural end of the running cycle, the
+cycle end after a pending change, and the start of the following entry if it
+falls inside the cycle. The walker then reads that entry. With 16 clients a
+job waits at most 15 cycles, so the next entry is ready about 22 cycles after
+a change, inside the 32-cycle minimum interval, also when every list changes
+in the same clock.
 
 The cycle end is the cycle start plus the cycle time, unless a change is
-pending and the change time is earlier than cycle start plus cycle time plus
-the extension. Then the cycle ends at the change time and the walker prepares
-nothing more. The swap itself has its own comparator on the change time, and
-the list keeps entry 0 of the pending bank in flops for it (read again
-whenever the change time is set or moved). A change time that cuts an entry a
-few nanoseconds after it started therefore still lands exactly, which matters
-for the restart after a step, since it falls at an arbitrary point of the
-shifted list. When the change time becomes known, or moves because of a step,
-the walker is told to recompute. It keeps its prepared next entry if the
-recomputation gives the same one, so a change that is about to land is not
-delayed.
+pending and the change time is earlier than that plus the extension, or
+equal to it. Then the cycle slot is armed with the change time. Two cases
+cannot wait for the calculator, and the walker arms the cycle slot itself:
 
+* At the end of its own cycle, a pending change time goes straight into the
+  slot. The calculator's answer moves the slot back to the cycle end when
+  the change comes later.
+* A change time that follows the cycle end by less than one increment falls
+  in the same clock as the wrap. The calculator flags it (``follow``), and
+  the walker loads the new list instead of the wrap when it is already due.
+
+When the change time is set or moved while a job is in flight, the walker
+keeps the entry part of the answer, arms its own cycle end in the meantime,
+and asks again for the cycle part. A step therefore does not delay the next
+entry of every list.
 Hold and release
 ----------------
 
@@ -161,13 +199,13 @@ of each class from the end of the list to entry 0, starting from the first
 close in the next cycle, and writes each entry's offset to it. A class that is
 never closed gets its never bit.
 
-``bj_gate_ttc`` keeps, for each class, the absolute close time of the running
-entry and of the prepared next entry, each limited by the close that a
-pending swap brings (CCT plus the new list's entry 0 offset). The output
-register is loaded with close time less ``lin + inc``, taking the next entry's
-close time when the walker changes entry in the same cycle, so ``ttc`` is
-exact in every cycle. The longest path is a three-input 64-bit subtract, a
-saturation and a two-way select, about 2.6 ns.
+``bj_gate_ttc`` counts the time to close of each class down by the
+increment every cycle. When an entry starts it loads the entry's close
+offset less how far the clock is past the entry start. While a change is
+pending it also keeps the time to the change time plus the new list's close
+offset at entry 0, refreshed every cycle from a 64-bit subtract, and shows
+the smaller figure. Both figures are relative to the counter, so an armed
+step moves neither. Figures saturate at 2^34 ns before they are shown.
 
 Steps
 -----
@@ -177,11 +215,11 @@ Otherwise ``bj_gate_step`` holds the step back, converts its seconds to
 nanoseconds on the calculator and computes, for every active list in turn,
 the first cycle start at or after the time at arming plus the step plus
 65,536 ns plus the setup lead and hold advance. It then sends the step to the
-counter with the linear amount. In the cycle the counter moves, every walker,
-close time and change time moves by the same amount, so all comparisons keep
-their outcome and no change is lost or repeated. Each list gets its new cycle
+counter with the linear amount. Schedule time does not move with it, so all comparisons keep their outcome
+and no change is lost or repeated. Each list gets its new cycle
 start as a pending restart on its own bank (or as the new change time of a
-pending change), which the walkers treat like a swap without an event.
+pending change), which the walkers treat like a swap without an event. No
+list time moves with the step, because the lists keep schedule time.
 
 Verification
 ------------
@@ -196,13 +234,21 @@ applies a step forward and one back while all lists run. A schedule model in
 the testbench, built from the lists and the rules alone, is compared every
 cycle with every gate state, hold, time to close and stream gate tick. The
 change times read from the registers are checked against the model's
-roll-forward. With the counter part skipped (``+gate_only``) the gate part
-passed with about 16 million checks, 77 swaps and two steps (the longest took
-5,095 cycles from request to application). The full run draws other lists and
-failed on a Set-And-Hold entry due in the same cycle as a restart (port 7,
-1 ns entry before the restart after a step). The walker now handles that case
-as described under hold and release, and the full run (seed 1) passes with
-18,750,137 checks, 6,507 hold edges, 77 swaps and two steps.
+roll-forward. With the slot walkers and shared calculators the full run
+(seed 1) passes with 18,750,137 checks, 6,507 hold edges, 77 swaps and two
+steps, the same figures as before the change.
+
+With ``+dense`` the testbench goes on to a second run after a reset. Every
+list gets 100 ns entries (32 cycles) and one base time, so all 72 lists
+change in the same clock every 32 cycles. Port 2 cuts its last entry to 6 ns
+by the cycle time, and port 5 cuts one entry and skips the next. Port 3 and
+stream gate 20 then swap to lists whose change time rolls forward to 6 ns
+after an old entry boundary, and a step forward and one back restart every
+list. The same model checks every cycle. This run is not yet part of the
+default test because it fails. The 72 lists, the truncated entries and both
+swaps pass, and the first check after the forward step is applied finds a
+stream gate (seed 1, gate 11, time 3,000,001,406,667 ns) still on its old
+entry where the model has the next one. The cause is not found yet.
 
 From reset until its first request that must fail, the testbench also
 requires ``config_err`` and the table error to stay low in every cycle, and
@@ -218,7 +264,8 @@ Known limits
 * If a change time becomes known only a few cycles before the old list wraps
   into a cycle that the change would extend, the old list can start that
   cycle and then be cut at the change time instead.
-* An entry that lasts less than about 12 cycles (after truncation by the
-  cycle time) delays the next change until the walker has it ready.
+* An entry that lasts less than about 24 cycles (after truncation by the
+  cycle time) delays the next change until the walker has it ready. A cycle
+  start is not affected, since it has its own slot.
 * A step of the counter that takes the 48-bit seconds across their
   roll-over while lists run leaves the linear time inconsistent.

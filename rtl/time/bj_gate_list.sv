@@ -75,9 +75,9 @@ module bj_gate_list
 );
 
   localparam int NumReaders = 4;
-  localparam int RdSwap = 0;
-  localparam int RdMain = 1;
-  localparam int RdAdvance = 2;
+  localparam int RdMain = 0;
+  localparam int RdAdvance = 1;
+  localparam int RdSwap = 2;
   localparam int RdPass = 3;
 
   typedef enum logic [2:0] {

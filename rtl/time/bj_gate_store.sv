@@ -5,8 +5,8 @@
 // A port list keeps its two copies in its own pair of RAMs, each with one
 // read a cycle. A stream gate list keeps them in a RAM shared by a group of
 // lists (SHARED), so it presents one read and one write at a time to the
-// group's arbiters and waits for their grants. Walker and swap reads are
-// marked urgent there. The unit also runs the copy-back after a swap and the
+// group's arbiters and waits for their grants. Walker reads are marked
+// urgent there. The unit also runs the copy-back after a swap and the
 // table reads and writes.
 module bj_gate_store
   import bj_pkg::*;
@@ -56,7 +56,7 @@ module bj_gate_store
     output logic                                     init_done_o
 );
 
-  localparam int NumUrgent = 3;
+  localparam int NumUrgent = 2;
   localparam int AllReaders = NUM_READERS + 2;
   localparam int RdCopy = NUM_READERS;
   localparam int RdTable = NUM_READERS + 1;

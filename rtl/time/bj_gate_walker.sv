@@ -88,6 +88,7 @@ module bj_gate_walker
   // Calculator
   logic job_want_q;
   logic job_busy_q;
+  logic job_redo_q;
 
   bj_lin_t next_diff;
   bj_lin_t slot_diff;
@@ -101,6 +102,7 @@ module bj_gate_walker
   logic slot_bank;
   logic last;
   logic answer;
+  logic answer_slot;
   logic [LateW-1:0] late;
 
   assign next_diff = ahead_i - next_time_q;
@@ -120,13 +122,16 @@ module bj_gate_walker
   assign slot_row = swap_now ? swap_row_i : row0_q;
   assign slot_bank = swap_now ? pend_bank_i : bank_q;
   assign last = LenW'(cur_idx_q) + 1'b1 >= len_i[bank_q];
-  assign answer = calc_rsp_valid_i && job_busy_q && !job_want_q && running_q && !fire &&
-      !resched_i;
+  // An answer is dropped after a change, since it started from the entry
+  // before. After a new change time only its slot part is stale. We keep the
+  // rest, so a step does not delay the next entry of every list.
+  assign answer = calc_rsp_valid_i && job_busy_q && !job_want_q && running_q && !fire;
+  assign answer_slot = !job_redo_q && !resched_i;
 
   // How far past its start the change lands, which the time to close needs
   always_comb begin
     bj_lin_t diff;
-    diff = fire_slot ? slot_diff - bj_lin_t'(follow_due ? slot_gap_q : '0) : next_diff;
+    diff = fire_slot ? slot_diff - (follow_due ? bj_lin_t'(slot_gap_q) : '0) : next_diff;
     late = diff[LIN_W-1:LateW] != '0 ? '1 : diff[LateW-1:0];
   end
 
@@ -164,6 +169,7 @@ module bj_gate_walker
       row0_q         <= '0;
       job_want_q     <= 1'b0;
       job_busy_q     <= 1'b0;
+      job_redo_q     <= 1'b0;
     end else begin
       if (calc_gnt_i) begin
         job_want_q <= 1'b0;
@@ -180,23 +186,26 @@ module bj_gate_walker
 
       // Answer from the calculator
       if (answer) begin
-        own_end_q    <= calc_rsp_i.own_end;
-        new_cycle_q  <= 1'b0;
-        slot_valid_q <= 1'b1;
-        slot_swap_q  <= calc_rsp_i.cut;
-        slot_follow_q <= calc_rsp_i.follow;
-        slot_gap_q   <= calc_rsp_i.gap;
-        slot_time_q  <= calc_rsp_i.cycle_end;
-        next_time_q  <= calc_rsp_i.next_time;
+        own_end_q     <= calc_rsp_i.own_end;
+        new_cycle_q   <= 1'b0;
+        next_time_q   <= calc_rsp_i.next_time;
+        slot_valid_q  <= 1'b1;
+        slot_swap_q   <= answer_slot && calc_rsp_i.cut;
+        slot_follow_q <= answer_slot && calc_rsp_i.follow;
+        slot_gap_q    <= calc_rsp_i.gap;
+        slot_time_q   <= answer_slot ? calc_rsp_i.cycle_end : calc_rsp_i.own_end;
         if (!calc_rsp_i.next) next_q <= NextEnd;
         else if (next_q == NextNone || next_q == NextEnd) next_q <= NextRead;
+        if (!answer_slot) job_want_q <= 1'b1;
       end
+      if (calc_rsp_valid_i) job_redo_q <= 1'b0;
 
       if (stop_i) begin
         running_q    <= 1'b0;
         next_q       <= NextNone;
         slot_valid_q <= 1'b0;
         job_want_q   <= 1'b0;
+        job_redo_q   <= 1'b0;
       end else if (fire_slot) begin
         // A cycle start wins over a next entry due in the same cycle
         running_q      <= 1'b1;
@@ -208,6 +217,7 @@ module bj_gate_walker
         next_q         <= NextNone;
         next_time_q    <= slot_start;
         job_want_q     <= 1'b1;
+        job_redo_q     <= 1'b0;
         // A change due soon after this cycle start is armed at once, and the
         // calculator moves it back to the cycle end when it comes later
         slot_valid_q   <= !swap_now && pend_i;
@@ -219,20 +229,22 @@ module bj_gate_walker
         cur_interval_q <= next_row_q[INTERVAL_W-1:0];
         next_q         <= NextNone;
         job_want_q     <= 1'b1;
+        job_redo_q     <= 1'b0;
       end else if (resched_i) begin
         // The cycle end stays armed until the calculator has placed the new
         // change time
         if (running_q) begin
-          job_want_q   <= 1'b1;
-          slot_valid_q <= !new_cycle_q;
-          slot_swap_q  <= 1'b0;
+          if (job_busy_q && !calc_rsp_valid_i) job_redo_q <= 1'b1;
+          else job_want_q <= 1'b1;
+          slot_valid_q  <= answer || !new_cycle_q;
+          slot_swap_q   <= 1'b0;
           slot_follow_q <= 1'b0;
-          slot_time_q  <= own_end_q;
+          slot_time_q   <= answer ? calc_rsp_i.own_end : own_end_q;
         end else begin
-          slot_valid_q <= pend_i;
-          slot_swap_q  <= 1'b1;
+          slot_valid_q  <= pend_i;
+          slot_swap_q   <= 1'b1;
           slot_follow_q <= 1'b0;
-          slot_time_q  <= cct_i;
+          slot_time_q   <= cct_i;
         end
       end
     end

@@ -870,6 +870,7 @@ module tb_time_gate;
     counter_check = 1'b0;
 
     gate_run();
+    if ($test$plusargs("dense")) dense_run();
 
     $display("PASS tb_time_gate: %0d checks", checks);
     $finish;
@@ -1164,5 +1165,117 @@ module tb_time_gate;
       $display("pending ttc: %0d checks before the first list of port 0", pend_checks);
       if (pend_checks < 10_000) $fatal(1, "pending ttc checked only %0d times", pend_checks);
     end
+  endtask
+  // Every list changes at 32-cycle intervals in the same clocks. On top of
+  // that a port and a stream gate swap 2 clocks after an old entry boundary,
+  // port 2 cuts its last entry to 6 ns by the cycle time, port 5 cuts one
+  // entry and skips the next, and two steps restart every list.
+  task automatic dense_run();
+    Sched lists[NumLists];
+    longint t_req;
+    longint cct;
+    longint base;
+    longint latest;
+    int ticks_before;
+    int changes_before;
+    int swaps_before;
+    int swaps = 0;
+    int late_swaps[2] = '{3, NUM_NET_PORTS + 20};
+
+    gate_check = 1'b0;
+    for (int l = 0; l < NumLists; l++) begin
+      models[l] = new(l < NUM_NET_PORTS);
+      regen_due[l] = 1'b0;
+    end
+
+    // Fresh start at 3,000 s
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(negedge clk);
+    ctl.set = 1'b1;
+    ctl.set_value = '{sec: 48'd3000, ns: 32'd0, frac: 16'd0};
+    @(negedge clk);
+    ctl.set = 1'b0;
+    repeat (100) @(negedge clk);
+    reg_write(32'h2400, int'(Lead));
+    for (int l = 0; l < NumLists; l++) regen_due[l] = 1'b1;
+    horizon = lin_of(time_out) + 64'd700_000;
+    prev_valid = 1'b0;
+    gate_check = 1'b1;
+    ticks_before = ticks;
+    changes_before = gate_changes;
+    swaps_before = change_done_seen;
+
+    // Lists with 100 ns entries, one base time for all
+    for (int l = 0; l < NumLists; l++) begin
+      int len = l < NUM_NET_PORTS ? 2 + l : $urandom_range(1, SGCL_ENTRIES);
+      lists[l] = random_list(l, len, 100, 100);
+      lists[l].ct = 64'd100 * len;
+      lists[l].ha = l < NUM_NET_PORTS ? 64'd50 : 64'd0;
+    end
+    lists[2] = fixed_list(3, '{0, 1, 2}, '{8'hF0, 8'h0F, 8'hAA}, '{100, 100, 100}, 206, 50);
+    lists[5] = fixed_list(4, '{2, 0, 1, 0}, '{8'h3C, 8'hC3, 8'h5A, 8'hA5}, '{100, 100, 150, 100},
+                          320, 50);
+    base = (lin_of(time_out) / 100 + 800) * 100;
+    for (int l = 0; l < NumLists; l++) begin
+      lists[l].base = base;
+      load_list(l, lists[l]);
+    end
+    for (int l = 0; l < NumLists; l++) begin
+      request_change(l, t_req);
+      expect_change(l, lists[l], base, t_req);
+    end
+    run_until(base + 64'd30_000);
+    swaps += NumLists;
+    if (ticks - ticks_before < NUM_SGATES * 290)
+      $fatal(1, "only %0d stream ticks while all lists ran at 100 ns", ticks - ticks_before);
+
+    // Swaps rolled forward to 6 ns after an old entry boundary
+    foreach (late_swaps[k]) begin
+      int l = late_swaps[k];
+      Sched s = random_list(l, 3, 300, 300);
+      longint delay = l < NUM_NET_PORTS ? 64'd500 : 64'd300;
+      s.ct = 900;
+      s.ha = l < NUM_NET_PORTS ? 64'd50 : 64'd0;
+      s.base = base + 6;
+      load_list(l, s);
+      forever begin
+        longint now;
+        @(negedge clk);
+        now = lin_of(time_out);
+        if (roll(s.base, s.ct, now + Lead + s.ha) == roll(s.base, s.ct, now + delay + Lead + s.ha))
+          break;
+      end
+      request_change(l, t_req);
+      cct = roll(s.base, s.ct, t_req + Lead + s.ha);
+      if ((cct - base) % 100 != 6) $fatal(1, "list %0d swap at %0d, not 6 ns past a boundary", l, cct);
+      expect_change(l, s, cct, t_req);
+      read_change_time(l, latest);
+      if (latest != cct) $fatal(1, "list %0d change time %0d, expected %0d", l, latest, cct);
+      run_until(cct + 64'd2000);
+      swaps++;
+    end
+
+    // Steps forward and back restart every list at an arbitrary point
+    arm_step(1'b0, 0, 1_234_567);
+    while (step_pending) @(negedge clk);
+    latest = 0;
+    foreach (step_n[l]) if (step_n[l] > latest) latest = step_n[l];
+    run_until(latest + 64'd10_000);
+    arm_step(1'b1, 0, 777_777);
+    while (step_pending) @(negedge clk);
+    latest = 0;
+    foreach (step_n[l]) if (step_n[l] > latest) latest = step_n[l];
+    run_until(latest + 64'd10_000);
+    gate_check = 1'b0;
+
+    $display("dense run: %0d port gate changes, %0d stream ticks, %0d swaps, %0d steps",
+             gate_changes - changes_before, ticks - ticks_before,
+             change_done_seen - swaps_before, step_applied);
+    if (change_done_seen - swaps_before != swaps)
+      $fatal(1, "%0d change events for %0d swaps", change_done_seen - swaps_before, swaps);
+    if (step_applied != 4) $fatal(1, "%0d steps applied in all", step_applied);
   endtask
 endmodule
