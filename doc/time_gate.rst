@@ -234,9 +234,11 @@ applies a step forward and one back while all lists run. A schedule model in
 the testbench, built from the lists and the rules alone, is compared every
 cycle with every gate state, hold, time to close and stream gate tick. The
 change times read from the registers are checked against the model's
-roll-forward. With the slot walkers and shared calculators the full run
-(seed 1) passes with 18,750,137 checks, 6,507 hold edges, 77 swaps and two
-steps, the same figures as before the change.
+roll-forward. With the first version of the slot walkers the full run
+(seed 1) passed with 18,750,137 checks, 6,507 hold edges, 77 swaps and two
+steps, the same figures as the walkers before them. After the last walker
+change (answers kept across a new change time) only the gate part
+(``+gate_only``) was run, and it passes with 77 swaps and two steps.
 
 With ``+dense`` the testbench goes on to a second run after a reset. Every
 list gets 100 ns entries (32 cycles) and one base time, so all 72 lists
