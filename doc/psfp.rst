@@ -10,7 +10,7 @@ octet limit, and the flow meter, and returns a drop cause. The rules and entry
 layouts are in the interface specification, section "Per-stream filtering and
 policing". This note explains how the unit meets them.
 
-The unit has four parts.
+The unit has five parts.
 
 .. list-table::
    :header-rows: 1
@@ -21,12 +21,15 @@ The unit has four parts.
      - Table commands, header path, policing stages 1, 2 and 8, statistics
    * - ``bj_psfp_sid``
      - Stream identification, 256 entries in flops
+   * - ``bj_psfp_wildcard``
+     - ``WILDCARD``, ``ENABLE`` and ``PRIORITY`` of the 256 filters in flops,
+       and the wildcard match by PCP
    * - ``bj_psfp_gate``
      - Gate closures, octet counts and limits, the register region
    * - ``bj_psfp_meter``
      - Flow meter parameters and state in RAM, the read-modify-write pipeline
 
-The stream filters are a ``bj_fwd_index_table`` (256 x 32 bits), the same
+The stream filters are a ``bj_fwd_index_table`` (256 x 36 bits), the same
 wrapper the VLAN table uses.
 
 Header path
@@ -43,14 +46,23 @@ t+1     Tuple from the parse stage (``look_valid_i``, ``look_key_i``)
 t+2     Compare the tuple with all 256 entries, register the match vector
 t+3     First hit in each group of 16 entries, and its handle
 t+4     First group with a hit gives the handle
-t+5     Read the filter at the handle
+t+5     Read the filter at the handle, or at the wildcard filter
 t+6     Sample ``sgate_i`` of the filter's gate
 t+7     ``look_o`` joins the result, which leaves at t+8
 ======= ================================================================
 
 So the forwarding latency stays 8 cycles. Directed and trapped frames are not
-looked up. A filter with ``ENABLE`` 0, or no hit, leaves ``look_o.psfp`` low
-and the result untouched.
+looked up. A filter with ``ENABLE`` 0, or no filter at all, leaves
+``look_o.psfp`` low and the result untouched.
+
+``bj_psfp_wildcard`` runs beside the identification in the same four stages.
+At t+2 it compares the header's PCP with the priority of every filter that has
+``ENABLE`` and ``WILDCARD`` set, and the same two-level priority encoder finds
+the lowest such filter by t+4. At t+4 the filter index is the stream handle
+when identification hit, and the wildcard filter otherwise. An identified
+header whose own filter has ``WILDCARD`` set is not filtered, which is checked
+on the entry read at t+5. The wildcard flags are 256 x 4 flops, and the
+compare is a 3-bit equality per filter.
 
 The match of one entry is ``valid && ((key ^ entry.key) & care) == 0``, where
 ``care`` is built from the entry's masks, or fixed to DA and VID (plus TAGGED
@@ -60,6 +72,13 @@ a lookup the old key with the new handle. To avoid that, we write the key,
 masks, mode and valid bit in one cycle and the handle one cycle later. A lookup
 compared before the write reads the old handle, and one compared after it
 reads the new one.
+
+The wildcard flags are compared at t+2 and the table is read at t+5, so a
+filter write that landed in both at once could give a header old flags and a
+new entry. A filter write therefore loads the flags in its first cycle and the
+table three cycles later. A header that compared the old flags reads the old
+entry, and one that compared the new flags reads the new entry, which the
+assertion ``PsfpWildcardEntryFits`` checks.
 
 The filter table is a ``bj_fwd_index_table``, so a table read of a filter
 goes to the command copy and never waits for a lookup slot.
@@ -85,12 +104,21 @@ P+4     Meter stage 3, credits
 P+5     Meter stage 4, committed sum and overflow
 P+6     Meter stage 5, clamped buckets
 P+7     Meter stage 6, color and token take
-P+8     ``pol_valid_o``, ``pol_drop_o`` and ``stat_o``
+P+8     ``pol_valid_o``, ``pol_drop_o``, ``pol_yellow_o`` and ``stat_o``
 ======= ================================================================
 
 Frames without a filter pass through with ``DROP_NONE``, so commit gets an
-answer for every frame, in order. Commit holds the frame in a FIFO of
-``POLICE_LAT`` + 2 entries until its answer comes (``doc/commit_queue.rst``).
+answer for every frame, in order. ``pol_yellow_o`` is set for a frame that
+its meter colored yellow and that is not discarded. Commit keeps it with the
+drop cause in its verdict FIFO and writes it into the ``yellow`` bit of every
+descriptor of the frame. The transmit editor then sets DEI in the C-tag of a
+yellow copy that leaves tagged: in the pushed TCI, in a rewritten priority
+tag, and in a kept frame whose octets 12 and 13 are 0x8100. Such a copy is
+treated as edited, so its FCS is computed again. Cut-through frames are never
+metered, and the editor ignores the bit for them.
+
+Commit holds the frame in a FIFO of ``POLICE_LAT`` + 2 entries until its
+answer comes (``doc/commit_queue.rst``).
 
 Oversize block
 ~~~~~~~~~~~~~~
@@ -175,7 +203,7 @@ it, so the top level ORs the responses of the units.
    * - Stream identification read
      - 3
    * - Filter write
-     - 2
+     - 5, because the table is written three cycles after the wildcard flags
    * - Filter read
      - 3 with no lookup in the filter slot, more under traffic
    * - Meter read or write
@@ -215,6 +243,20 @@ specification (the model reads the unit's tick counter for the time base).
        20,000 cycles of lookups while 600 entries are rewritten
    * - Filters and gates
      - Random gate state and IPV changes under lookups
+   * - Wildcard filters
+     - Three wildcards of one priority (the lowest enabled wins) and a
+       disabled one, an identified stream with its own filter and one whose
+       filter is a wildcard, then random filters and sparse identification
+       entries with 800 rewrites under 20,000 cycles of lookups. A lookup
+       within 10 cycles of a write may see the old or the new filter
+   * - Yellow verdict
+     - ``pol_yellow_o`` against the model on every policed frame, every
+       passed frame of an excess-only meter marked, no dropped yellow frame
+       marked
+   * - Reset
+     - A lookup and a frame offered just before reset: no lookup result and
+       no gate octets right after it, every gate count zero after
+       initialization
    * - Policing
      - 45,000 random frames on 2 to 8 meters and gates, back-to-back frames
        of one meter, meter writes under traffic
@@ -233,7 +275,7 @@ specification (the model reads the unit's tick counter for the time base).
        frames behind it are discarded, a filter without the enable is not
        blocked, ``BLOCKED`` reads back, and a filter write clears it
 
-Results of the runs made with the unit in place:
+Results of the runs made with wildcard filters and yellow marking in place:
 
 .. list-table::
    :header-rows: 1
@@ -241,15 +283,16 @@ Results of the runs made with the unit in place:
    * - Run
      - Result
    * - ``tb_psfp``, seeds 1 to 6
-     - Pass, about 391,000 checks each
-   * - ``tb_fwd_pipeline``, ``tb_commit`` (PSFP tied off)
+     - Pass, about 613,500 checks each
+   * - ``tb_tx_port``, seeds 1 to 8, with a phase of yellow frames of every
+       kind and edit
      - Pass
-   * - Top-level tests of ``dv/tests/tests.txt`` (tables empty, so no frame
-       is filtered)
-     - 19 of 19 pass, throughput tests at 100 %
+   * - Top-level ``smoke``, ``tables``, ``table_reads``, ``vlan_edits``,
+       ``ct_edit``, ``ct_cond_psfp`` and every ``psfp_*`` test of
+       ``dv/tests/tests.txt``
+     - Pass
 
-No top-level test programs a PSFP table yet, because the management block
-writes only 96 bits of table data and has no bus to the register region.
+No top-level test checks the DEI of a yellow frame or a wildcard filter yet.
 
 Two design questions come from this testbench. The window test showed that
 skipping the refill for every frame close behind another one of its meter
@@ -261,9 +304,8 @@ writes the handle together with the key fails it.
 Limits
 ------
 
-* Yellow frames are forwarded with their DEI unchanged.
-* Frames that match no entry are not filtered. There is no wildcard filter,
-  and the filter does not look at the frame's priority.
+* A wildcard filter takes only frames that match no identification entry. An
+  identified frame whose own filter is disabled is not handed to a wildcard.
 * The octet count is the count of the interval in progress at commit, which
   can differ from the interval in which the header sampled the gate.
 * The per-filter counters live in management, and the register bus of the

@@ -209,10 +209,18 @@ module bj_tsn_switch
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_used;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][DESC_CNT_W-1:0] queue_frames;
 
-  // Every table of the build is present
+  // Tables held by the units instantiated below, so management refuses the
+  // others without a bus request
+  localparam logic [NUM_TBL_TARGETS-1:0] FwdTables = NUM_TBL_TARGETS'(
+      (1 << TBL_VLAN) | (1 << TBL_MCAST) | (1 << TBL_FDB));
+  localparam logic [NUM_TBL_TARGETS-1:0] GateTables = NUM_TBL_TARGETS'(
+      (1 << TBL_GCL) | (1 << TBL_SGCL));
+  localparam logic [NUM_TBL_TARGETS-1:0] PsfpTables = NUM_TBL_TARGETS'(
+      (1 << TBL_STREAM_ID) | (1 << TBL_FILTER) | (1 << TBL_METER));
+
   logic [NUM_TBL_TARGETS-1:0] tbl_present;
 
-  assign tbl_present = '1;
+  assign tbl_present = FwdTables | GateTables | PsfpTables;
 
   // Management and time
   bj_mgmt u_mgmt (

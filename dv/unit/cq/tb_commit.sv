@@ -74,6 +74,7 @@ module tb_commit;
       .pol_hold_i      (1'b0),
       .pol_valid_i     (pol_delay_q[POLICE_LAT-1]),
       .pol_drop_i      (DROP_NONE),
+      .pol_yellow_i    (1'b0),
       .stat_o          (stat_o),
       .learn_valid_o   (learn_valid_o),
       .learn_o         (learn_o)

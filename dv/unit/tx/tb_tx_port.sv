@@ -157,6 +157,8 @@ module tb_tx_port
   bit select_joint[NUM_SIDES][$];
   int select_checks = 0;
   int joint_starts = 0;
+  // Cycles since the side's selection in which its sink or a hold kept a beat back
+  int select_stalls[NUM_SIDES];
 
   // Monitor state
   logic elig_prev = 1'b0;
@@ -627,12 +629,21 @@ module tb_tx_port
                                     && !hold_req);
       end
       if (&dut.start) joint_starts++;
+
+      // The first beat is only due 4 cycles after selection with the sink
+      // ready and no hold, so a side whose previous frame's last beat was held
+      // back by its sink, or a preemptable side held after its selection, is
+      // not timed
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (dut.start[s]) select_stalls[s] = 0;
+        else if (tx_valid[s] && !tx_ready[s] || s == SIDE_PRE && hold_req) select_stalls[s]++;
+      end
       for (int s = 0; s < NUM_SIDES; s++) begin
         if (tx_frame[s]) begin
           automatic int d;
           if (select_cycle[s].size() == 0) $fatal(1, "side %0d first beat without a selection", s);
           d = cycle - select_cycle[s].pop_front();
-          if (select_joint[s].pop_front()) begin
+          if (select_joint[s].pop_front() && select_stalls[s] == 0) begin
             if (d != FirstBeatDelay)
               $fatal(1, "side %0d first beat %0d cycles after a joint selection, want %0d", s, d,
                      FirstBeatDelay);
