@@ -287,6 +287,8 @@ Results of the runs made with wildcard filters and yellow marking in place:
    * - ``tb_tx_port``, seeds 1 to 8, with a phase of yellow frames of every
        kind and edit
      - Pass
+   * - ``tb_commit``, seed 1 (PSFP tied off)
+     - Pass
    * - Top-level ``smoke``, ``tables``, ``table_reads``, ``vlan_edits``,
        ``ct_edit``, ``ct_cond_psfp`` and every ``psfp_*`` test of
        ``dv/tests/tests.txt``
