@@ -872,7 +872,8 @@ module tb_time_gate;
     gate_run();
     if ($test$plusargs("dense")) dense_run();
 
-    $display("PASS tb_time_gate: %0d checks", checks);
+    if ($test$plusargs("dense")) $display("PASS tb_time_gate_dense: %0d checks", checks);
+    else $display("PASS tb_time_gate: %0d checks", checks);
     $finish;
   end
 
