@@ -50,6 +50,8 @@ module bj_cq_assert
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] front_match;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][31:0] held;
   logic [31:0] queued_total;
+  logic [31:0] cut_held;
+  int unsigned cut_held_q;
   bj_desc_t [NUM_PORTS-1:0] copy;
 
   always_comb begin
@@ -63,8 +65,10 @@ module bj_cq_assert
             fired_req_q.desc.qclass == bj_class_t'(c);
         held[p][c] = 32'(expected_q[p][c].size());
         empty[p][c] = held[p][c] == 0;
-        front_match[p][c] = !empty[p][c] && expected_q[p][c][0] == head_desc_o[p][c];
-        queued_total = queued_total + held[p][c] + 32'(arrive[p][c]);
+        // A cut-through copy reaches the head cache in the cycle of its answer
+        front_match[p][c] = empty[p][c] ? arrive[p][c] && copy[p] == head_desc_o[p][c] :
+            expected_q[p][c][0] == head_desc_o[p][c];
+        queued_total = queued_total + held[p][c] + 32'(arrive[p][c] && !fired_req_q.desc.cut);
       end
     end
   end
@@ -74,13 +78,23 @@ module bj_cq_assert
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int c = 0; c < NUM_CLASSES; c++) expected_q[p][c].delete();
       end
+      cut_held_q <= 0;
     end else begin
+      int unsigned cuts;
+      cuts = cut_held_q;
       for (int p = 0; p < NUM_PORTS; p++) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          if (pop[p][c] && !empty[p][c]) void'(expected_q[p][c].pop_front());
-          if (arrive[p][c]) expected_q[p][c].push_back(copy[p]);
+          if (pop[p][c] && !empty[p][c]) begin
+            if (expected_q[p][c][0].cut) cuts--;
+            void'(expected_q[p][c].pop_front());
+          end
+          if (arrive[p][c] && !(pop[p][c] && empty[p][c])) begin
+            if (copy[p].cut) cuts++;
+            expected_q[p][c].push_back(copy[p]);
+          end
         end
       end
+      cut_held_q <= cuts;
     end
   end
 
@@ -90,8 +104,12 @@ module bj_cq_assert
 
   // Pool: the free entries and the queued copies account for every entry, up
   // to one popped entry per queue still on its way back
-  `BJ_ASSERT(QmPoolNoGain, 32'(free_desc_o) + queued_total <= NUM_DESC - NUM_QUEUES)
-  `BJ_ASSERT(QmPoolNoLoss, 32'(free_desc_o) + queued_total + NUM_QUEUES >= NUM_DESC - NUM_QUEUES)
+  // to one popped entry per queue still on its way back. Cut-through copies
+  // hold no entry.
+  assign cut_held = 32'(cut_held_q);
+  `BJ_ASSERT(QmPoolNoGain, 32'(free_desc_o) + queued_total - cut_held <= NUM_DESC - NUM_QUEUES)
+  `BJ_ASSERT(QmPoolNoLoss,
+             32'(free_desc_o) + queued_total - cut_held + NUM_QUEUES >= NUM_DESC - NUM_QUEUES)
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
@@ -100,7 +118,7 @@ module bj_cq_assert
                                        !enq_rsp_accept_o[p] &&
                                        fired_req_q.desc.qclass == bj_class_t'(c)))
       `BJ_ASSERT(QmFramesCounted, 32'(queue_frames_o[p][c]) == held[p][c] + 32'(arrive[p][c]))
-      `BJ_ASSERT(QmHeadQueued, head_valid_o[p][c] |-> !empty[p][c])
+      `BJ_ASSERT(QmHeadQueued, head_valid_o[p][c] |-> !empty[p][c] || arrive[p][c])
       `BJ_ASSERT(QmPopInOrder, pop[p][c] |-> front_match[p][c])
     end
   end

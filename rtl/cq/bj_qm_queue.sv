@@ -181,7 +181,7 @@ module bj_qm_queue
   `BJ_ASSERT(ReturnOnlyWhenEmpty, return_valid_q |-> !cache_valid_q || !cache_owned_q)
   `BJ_ASSERT(PopFindsNoReturn, pop && cache_owned_q |-> !return_valid_q && !service_gnt_i && !fill_i)
   `BJ_ASSERT(CutOnlyIntoEmpty, cut_i |-> !cache_valid_q && !in_ram && !reading_q && frames_q == '0)
-  `BJ_ASSERT(CutAlone, cut_i |-> !link_i && !fill_i && !pop_i)
+  `BJ_ASSERT(CutAlone, cut_i |-> !link_i && !fill_i && !pop)
   `BJ_ASSERT(LinkNotToTail, link_i |-> link_entry_i != tail_q && link_entry_i != head_q)
   `BJ_ASSERT(FramesNotNegative, pop |-> frames_q != '0)
   `BJ_ASSERT(CellsNotNegative, pop |-> cells_q >= CELL_CNT_W'(cache_desc_q.cells))

@@ -83,6 +83,8 @@ module tb_mgmt;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] tail_drop = '0;
   logic [CELL_CNT_W-1:0] free_cells = '0;
   logic [DESC_CNT_W-1:0] free_desc = '0;
+  logic ct_late = 1'b0;
+  int ct_late_count = 0;
   logic [NUM_STREAMS-1:0][CELL_CNT_W-1:0] ctx_used = '0;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_used = '0;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][DESC_CNT_W-1:0] queue_frames = '0;
@@ -133,6 +135,7 @@ module tb_mgmt;
       .ts_evt_i        (ts_evt),
       .free_cells_i    (free_cells),
       .free_desc_i     (free_desc),
+      .ct_late_i       (ct_late),
       .ctx_used_i      (ctx_used),
       .class_used_i    (class_used),
       .queue_frames_i  (queue_frames)
@@ -358,6 +361,7 @@ module tb_mgmt;
     int k;
     if (addr == at("FREE_CELLS")) return 32'(free_cells);
     if (addr == at("FREE_DESC")) return 32'(free_desc);
+    if (addr == at("CT_LATE_COUNT")) return 32'(ct_late_count);
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (addr == at($sformatf("CTX_USED_%0d", s))) return 32'(ctx_used[s]);
     end
@@ -967,6 +971,14 @@ module tb_mgmt;
   endtask
 
   task automatic new_status();
+    // Late cut-through refusals, counted from the first cycle after reset
+    repeat (2) begin
+      @(negedge clk);
+      ct_late = 1'b1;
+      @(negedge clk);
+      ct_late = 1'b0;
+      ct_late_count++;
+    end
     free_cells = CELL_CNT_W'($urandom);
     free_desc  = DESC_CNT_W'($urandom);
     for (int s = 0; s < NUM_STREAMS; s++) ctx_used[s] = CELL_CNT_W'($urandom);
