@@ -4,10 +4,11 @@ Design review
 The architecture plan was reviewed before design work by working concrete
 cases through it: operations that meet on the same state, full queues, errors
 and resets in mid-operation, and the budgets. A second reading of the plan
-against the requirements added the R cases. Each fault below has its fix and
-the test or run that covers it. "Not built" means the part is not in the RTL
-yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
-(``doc/verification.rst``).
+against the requirements added the R cases. A code review of the first full
+build added the CR cases, and a review of the revised plan the RV cases. Each
+fault below has its fix and the test or run that covers it. "Not built" means
+the part is not in the RTL yet. Its rule is in ``doc/interface.rst`` and its
+case in the test plan (``doc/verification.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -147,3 +148,105 @@ yet. Its rule is in ``doc/interface.rst`` and its case in the test plan
        octets). Decision part: ``tb_commit`` (no port is claimed again
        within 16 cycles of an express enqueue to it). Top level:
        ``ct_two_claims``
+   * - CR4
+     - major
+     - Each network transmit port's cut-through reader reads four slots a
+       cycle out of every ingress context's 64-beat ring held in flops, about
+       155,000 cells per port and 1.24 million over eight ports.
+     - Each express context keeps its ring in a RAM and replays a claimed
+       frame on one stream. Each reader takes the stream of its claimed
+       ingress through one 8-to-1 multiplexer into its own 64-beat window RAM.
+     - ``tb_rx_adapter`` (replay timing), ``tb_tx_ct``, every ``ct_*`` test,
+       ``make synth-unit UNIT=bj_tx_port`` (cells in ``doc/timing.rst``)
+   * - CR5
+     - critical
+     - The transmit frame start is on time only while at most three other
+       sides are urgent at the bank of its first read, and two reads in flight
+       starve a 25 Gb/s side mid-frame when every read waits long.
+     - Urgent reads go first at each bank and may take write slots in short
+       bursts, and a side issues each read as soon as its address is known.
+       The start of a frame is covered. A hard bound in mid-frame is not met,
+       because a side's two reads share one request register
+       (``doc/buffer_manager.rst``).
+     - ``make formal`` (``bank_arbiter``, ``bank_arbiter_urgent``),
+       ``tb_buffer_manager``, ``tb_bm_storm``, ``start_align`` and
+       ``tb_tx_port_net_read_bounds`` (both fail, see the known issues)
+   * - CR6
+     - major
+     - Four 10 Gb/s ports send preemptable broadcast of 64 octets, about 1.3
+       copies per cycle. Commit falls behind and express frames of other
+       ports are dropped at receive.
+     - Commit serves express contexts before preemptable ones, round-robin
+       within each group.
+     - ``tb_commit``, ``storm_isolation``
+   * - CR7
+     - major
+     - Under overload frames are admitted and then truncated when the pool
+       runs dry mid-frame.
+     - A frame admitted from the shared pool needs the pool to hold
+       ``ADM_HEADROOM`` cells as well, so frames are refused whole.
+     - ``tb_buffer_manager``, ``overload_whole``
+   * - CR8
+     - major
+     - The gate engine was still in ABC after 94 minutes in two whole-switch
+       synthesis runs, and no whole-switch timing figure exists.
+     - Each list keeps only its running entry and two slots with comparators
+       in flops; the next-change arithmetic runs in calculators shared by all
+       lists.
+     - ``tb_time_gate``, ``make synth-unit UNIT=bj_time_gate``; the whole
+       switch is not yet linked (``doc/timing.rst``)
+   * - CR9
+     - minor
+     - Rewriting stream filter 2 without ``BLOCK_OVERSIZE`` reads back the
+       entry as it was before the write.
+     - The design returned what was written. The reference model dropped
+       ``BLOCK_OVERSIZE`` on every filter write and is fixed.
+     - ``ct_cond_psfp``
+   * - CR10
+     - minor
+     - Three planted faults survive, one more than the two waivers allowed.
+     - A reset read of every gate's octet count and a check of the first
+       lookup after reset kill M38 and M39. M58 stays waived with its
+       argument.
+     - ``tb_psfp``, ``make mutants``
+   * - CR11
+     - major
+     - The proofs cover single units, and coverage is not measured.
+     - Proofs at the formal size (``BJ_FORMAL``) of the queue manager's
+       answers and counts, selection across sides and length-aware gating,
+       each also bound as assertions in simulation. Cell ownership, queue
+       order, the gate engine's cycle boundary and the express bound are not
+       proved yet, and coverage is not measured.
+     - ``make formal`` (``queue_manager``, ``tx_select``, ``tx_lag``),
+       ``tb_queue_manager``, ``tb_tx_port``
+   * - RV1
+     - critical
+     - A frame cut through at equal speeds passes wholly through the window,
+       no bank read of its cells happens, and the cells leak.
+     - Every cell of a cut-through copy is released exactly once after the
+       progress counters show it written, by its bank read or by a read whose
+       data is dropped.
+     - ``tb_tx_ct``, ``ct_release``, ``ct_mcast_speeds``
+   * - RV2
+     - critical
+     - Eighteen sides urgent at one bank: the last is served about 21 cycles
+       late and a frame runs dry after its first beat.
+     - Only one side per port drains, so at most nine are urgent, and urgent
+       reads go first with at most 9 cycles of wait.
+     - ``make formal`` (``bank_arbiter_urgent``), ``tb_bm_storm``,
+       ``start_align`` (fails, see the known issues)
+   * - RV3
+     - critical
+     - At 1 Gb/s the decision waits behind an 8-copy broadcast in the linker
+       and the first beat leaves at about cycle 73.
+     - Cut-through copies go straight into their empty queues' head caches
+       in the decision cycle.
+     - ``tb_queue_manager``, ``ct_latency_worst``
+   * - RV4
+     - major
+     - A swap that rolls forward to 2 cycles after an old entry boundary
+       lands up to about 30 cycles late with one next-change slot.
+     - Each list has a second slot with its own comparator for the next
+       cycle start, filled when the event is armed.
+     - ``tb_time_gate``, ``tb_time_gate_dense`` (fails after a forward
+       step, see the known issues)

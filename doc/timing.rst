@@ -230,6 +230,49 @@ netlist, where nothing is buffered, and passes with 1,697 after buffering.
 The unit timing of ``bj_buffer_manager`` and of the transmit port was not
 reached.
 
+Ports after the cut-through rework
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cut-through ring moved into a RAM in each express receive context, and
+each reader got a window RAM of its own. ``make synth-unit`` was run once on
+each port unit, on one core of a loaded machine: ``bj_tx_port`` on the RTL of
+commit 7ebc6db and ``bj_rx_adapter`` on commit 30eeb69, both before the
+buffer manager and PSFP changes of the same round were merged, so the
+transmit reader in those netlists has neither the urgent-read changes nor
+the yellow descriptor bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Budget
+     - WNS netlist
+     - WNS buffered
+     - Hold WNS
+     - Largest submodules (cells)
+   * - ``bj_tx_port``, port 0
+     - 169,145
+     - 100,000
+     - 743
+     - 706
+     - 52
+     - side 0 reader cell FIFO 22,332, side 1 reader cell FIFO 22,317,
+       staging 14,078. The cut-through reader is 23,900 (budget 20,000),
+       down from 155,283
+   * - ``bj_rx_adapter``, port 0
+     - 48,979
+     - 60,000
+     - 906
+     - 991
+     - 70
+     - express context 18,014, preemptable context 18,107, header FIFO
+       5,413. The ring and replay are 2,027 plus one macro
+
+The transmit port is still over its budget. Beyond the cut-through reader,
+the cells sit in the two side readers' four-row cell FIFOs in flops, the
+staging, the shaper (13,000) and length-aware gating (12,000).
+
 Whole switch
 ~~~~~~~~~~~~
 
@@ -555,3 +598,49 @@ updates every field of a row in one cycle, so the column count (22, 14 and
 24) follows from the row width and can't be cut by folding rows, and these
 nets stay under the few dozen pins we aim for. Only 9 of the 128 words of
 each tile are used.
+
+Layout
+------
+
+``make pnr UNIT=<module> [REDUCED=1]`` takes one unit through the stock
+OpenROAD flow on ASAP7 with ``syn/config.mk`` and ``syn/constraint.sdc``
+(the same clock and port delays as ``make synth``, with separate minimum and
+maximum delays on every port), both corners (``CORNERS = WC BC``), the
+fakeram macros, floorplan, placement, clock tree and routing. It then runs
+``syn/pnr_report.tcl`` in OpenROAD on the final database and parasitics and
+prints one line per corner: cells (fill cells left out), cell area,
+utilization, setup WNS and TNS, hold WNS and TNS, router DRC count and clock
+skew. A missing file, a line that does not parse, negative slack or a DRC
+error fails the target. The flow writes into ``build/pnr``.
+
+The flow was checked on one small module, ``bj_tx_select`` (commit
+2cedcca), where it routes in about 2 minutes with no DRC error:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Corner
+     - Cells
+     - Area (um2)
+     - Setup WNS
+     - Hold WNS
+     - Skew
+   * - ``bj_tx_select``
+     - WC
+     - 356
+     - 28.1
+     - 1,212
+     - 119
+     - 0
+   * - ``bj_tx_select``
+     - BC
+     - 356
+     - 28.1
+     - 1,401
+     - 135
+     - 0
+
+No unit of the switch has been laid out yet. ``bj_rx_adapter`` (48,979
+cells) is the one unit under 60,000 cells at full size and is the first to
+run.

@@ -35,24 +35,30 @@ What the RTL does today:
   every frame, and discard of errored, runt and oversize frames.
 - Buffer manager with 16,384 cells in eight single-port banks. Each bank
   alternates write and read slots, so a write or discard waits at most 41
-  cycles and a read at most 35, and one slot serves every reader of the same
-  cell. Read counts with same-address forwarding for multicast, and admission
-  against per-context reserves, per-port and per-class thresholds.
+  cycles and a read at most 35, urgent transmit reads go first with at most
+  9 cycles of wait, and one slot serves every reader of the same cell. Read
+  counts with same-address forwarding for multicast, and admission against
+  per-context reserves, per-port and per-class thresholds and a headroom in
+  the shared pool, so frames are refused whole under overload.
 - Forwarding pipeline at one header per cycle and a fixed 8 cycles: VLAN table
   of 4,096 entries with ingress rules, a 4-way hashed FDB of 8,192 entries with
   hardware learning at commit, aging with hit bits, flush by port, FID or all,
   512 multicast groups, flooding, link-local traps and directed host frames.
 - Per-stream filtering and policing: 256 stream identification entries (DA plus
   VID or a masked tuple), 256 stream filters with maximum SDU, 64 stream gates
-  with IPV and the invalid-receive and octets-exceeded closures, and 256
-  two-rate meters applied at commit.
-- Commit stage and queue manager with 9 x 8 class queues over a shared
-  descriptor pool, multicast by reference and tail drop.
+  with IPV and the invalid-receive and octets-exceeded closures, 256
+  two-rate meters applied at commit, wildcard filters by priority for
+  unidentified frames, and DEI set on yellow frames that leave tagged.
+- Commit stage that serves express contexts before preemptable ones, and a
+  queue manager with 9 x 8 class queues over a shared descriptor pool,
+  multicast by reference and tail drop.
 - Time and gate engine: time counter with set and atomic step, gate control
   lists of 256 entries per port and 32 per stream gate with admin and
   operational copies, swaps at cycle boundaries with roll-forward of a past
   base time, hold and release a programmable advance ahead, exact time to
-  close per class, and offset steps applied to every list in one cycle.
+  close per class, and offset steps applied to every list in one cycle. Each
+  list keeps its running entry and two slots with comparators, and the
+  next-change arithmetic runs in five calculators shared by all lists.
 - Transmission selection per port and side with strict priority, per-class
   express or preemptable status changed at frame boundaries, gates, hold of
   the preemptable side, length-aware gating, the credit-based shaper, transmit
@@ -63,10 +69,13 @@ What the RTL does today:
   commands, 64-bit statistics counters in per-group RAMs with read-modify-write
   pipelines, interrupts, and one egress timestamp FIFO per network port.
 
-Express cut-through is built: the progress record and beat ring of the
-express receive contexts, the decision, length-zero enqueue and claims in
-commit, and the cut-through reader of each network port. Its rules are in
-`doc/interface.rst`, section "Cut-through".
+Express cut-through is built. Each express receive context keeps its last
+64 beats in a ring RAM and replays a claimed frame on one stream, commit
+decides at the forwarding result and writes every copy straight into its
+empty queue's head cache, and each network port's reader takes the stream
+into a 64-beat window RAM and falls back to the banks for what the window
+can't hold. Every cell of a cut-through copy is released once. The rules are
+in `doc/interface.rst`, section "Cut-through".
 
 ## Running the checks
 
@@ -81,8 +90,9 @@ builds, `make elab` has Yosys read the whole design and check for latches,
 loops and bad drivers, `make formal` runs the SymbiYosys proofs of
 `dv/formal`, `make test` builds and runs every unit testbench and top-level
 test with assertions on and random initial state, and `make mutants` runs the
-planted faults of `dv/mutants`. `make synth` synthesizes the whole switch
-(`doc/timing.rst`).
+planted faults of `dv/mutants`. `make synth` synthesizes the whole switch and
+`make pnr UNIT=<module>` lays out one unit (`doc/timing.rst`). `make coverage`
+is not written yet.
 
 ## Measured results
 
