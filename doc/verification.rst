@@ -587,11 +587,13 @@ speed pair is printed as ``FIGURE ct_latency_<in>_to_<out>``.
        around the decision. Every cut copy must start within 64 cycles, and
        at least a third of the 1 Gb/s frames must cut through
    * - ``ct_claim_late``
-     - Port 0's MAC sends three short frames and a 3,000-octet frame to
-       port 1 at one beat per cycle, eight times. In every other round the
-       MACs of ports 1 to 7 send short frames on both contexts at one beat
-       per cycle from 40 cycles before, so the long frame's header waits
-       behind the short ones in its header FIFO. Alone, the long frame must
+     - Port 0's MAC sends five short frames and, 12 cycles after them, a
+       3,000-octet frame to port 1 at one beat per cycle, eight times. The
+       gap lets the short frames leave commit before the long frame's
+       decision. In every other round the MACs of ports 1 to 7 send short
+       frames on both contexts at one beat per cycle from 40 cycles before,
+       so the long frame's header waits behind the short ones in its header
+       FIFO. Alone, the long frame must
        cut through and ``CT_LATE_COUNT`` must not move. Under load the count
        must rise by one exactly when the frame was stored, and at least one
        of the four loaded rounds must be late. The short frames have no

@@ -420,14 +420,20 @@ task test_ct_latency_worst();
         slow_sent));
 endtask
 
-// Late decisions. Port 0's MAC sends three short frames and then a long one to port 1, all
-// at one beat per cycle, so the long frame's header waits in its context's header FIFO behind
-// the short ones. In the loaded rounds the MACs of ports 1 to 7 send short frames on both
-// contexts at one beat per cycle from 40 cycles before, which keeps the header arbiter busy.
-// Each short header then waits about 16 cycles, and the long frame has more than 48 beats
-// stored at its decision, so it must be stored and counted. Alone, the same burst cuts
-// through. The short frames go to their own port's station, so they have no destination.
-localparam int LATE_SHORT_FRAMES = 3;
+// Late decisions. Port 0's MAC sends five short frames, a gap and then a long frame to port 1,
+// all at one beat per cycle. In the loaded rounds the MACs of ports 1 to 7 send short frames on
+// both contexts at one beat per cycle from 40 cycles before, which keeps the header arbiter
+// busy. Each short header then waits about 16 cycles, the header FIFO of port 0 fills, and the
+// long frame's header waits behind three others, so the long frame has more than 48 beats
+// stored at its decision and must be stored and counted. Alone, the same burst cuts through.
+// The short frames go to their own port's station, so they have no destination.
+//
+// The gap lets the last short frame retire before the long frame's decision. Without it the
+// pending count of the context is still up in the rounds without load, and the long frame is
+// stored for that reason alone. It is kept short enough that under load the long header still
+// finds the FIFO full.
+localparam int LATE_SHORT_FRAMES = 5;
+localparam int LATE_GAP_CYCLES = 12;
 localparam int LATE_LOAD_FRAMES = 24;
 localparam int LATE_LOAD_LEAD = 40;
 
@@ -455,7 +461,8 @@ task test_ct_claim_late();
     for (int k = 0; k < LATE_SHORT_FRAMES; k++)
       ct_send(0, sized_frame(MIN_FRAME_OCTETS, station_mac(0), 0), t + LATE_LOAD_LEAD);
     long_frame = ct_frame(3000, 1, 0);
-    ct_send(0, long_frame, t + LATE_LOAD_LEAD);
+    ct_send(0, long_frame, t + LATE_LOAD_LEAD + LATE_SHORT_FRAMES * ct_beats(MIN_FRAME_OCTETS) +
+            LATE_GAP_CYCLES);
     wait_quiet();
     foreach (rx_burst[p]) rx_burst[p] = 0;
     reg_read(REG_CT_LATE_COUNT, count_after);
