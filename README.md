@@ -108,30 +108,29 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Shaped rate, 2 Gb/s idle slope on a 10 Gb/s port, 64,000 cycles | within the idle slope | 400,088 bits against 400,000 (100.022 %) | `cbs` |
 | Shaped class beside a lower class that can't be preempted | every selection follows the credit | 632 selections as the replayed credit gives, 79 bursts after a lower frame | `cbs_blocked` |
 | Transmit underruns under broadcast and multicast storms | none | 0 | `storm` |
-| MAC receive FIFO peak under storms | 512 octets at 25 Gb/s | 63 octets | `storm` |
+| MAC receive FIFO peak under storms | 512 octets at 25 Gb/s | 35 octets | `storm` |
 | Initialization after reset | 16,384 cycles | 4,096 cycles | `regs` |
 | First register access after reset | first cycle | handshake in the first cycle | `regs`, `reset_traffic` |
 | Statistics counter read | 8 cycles | 6 cycles | `stats_lines` |
-| Cut-through latency, 25 to 25 Gb/s | 64 cycles | 50 cycles worst | `ct_latency`, `ct_edit`, `ct_mcast`, `ct_reset` |
-| Cut-through latency, 25 to 10, 25 to 2.5, 25 to 1 Gb/s | 64 cycles | 25, 26, 27 cycles worst | `ct_mcast`, `ct_latency` |
-| Cut-through latency, 10 to 10, 10 to 2.5, 10 to 1 Gb/s | 64 cycles | 48, 23, 23 cycles worst | `ct_latency`, `ct_reset`, `ct_slow` |
-| Cut-through latency, 2.5 to 2.5, 2.5 to 1 Gb/s | 64 cycles | 40, 36 cycles worst | `ct_latency`, `ct_slow` |
-| Cut-through latency, 1 to 1 Gb/s | 64 cycles | 63 cycles worst | `ct_ring_free`, `ct_latency`, `ct_slow` |
+| Cut-through latency, 25 to 25 Gb/s | 64 cycles | 50 cycles worst | `ct_back_to_back`, `ct_latency` and the other `ct_*` tests |
+| Cut-through latency, 25 to 10, 25 to 2.5, 25 to 1 Gb/s | 64 cycles | 25, 23, 22 cycles worst | `ct_back_to_back`, `ct_latency` |
+| Cut-through latency, 10 to 10, 10 to 2.5, 10 to 1 Gb/s | 64 cycles | 48, 25, 24 cycles worst | `ct_cond_faster`, `ct_latency` |
+| Cut-through latency, 2.5 to 2.5, 2.5 to 1 Gb/s | 64 cycles | 40, 37 cycles worst | `ct_latency`, `ct_slow` |
+| Cut-through latency, 1 to 1 Gb/s | 64 cycles | 64 cycles worst (62 with every express header at once and a broadcast being linked) | `ct_ring_free` (`ct_latency_worst`) |
+| Express egress rate under a preemptable storm of 1.18 copies per cycle | 100 %, no express drops | 100.000 % on ports 0 to 3 over 52,000 cycles, no express drops | `storm_isolation` |
+| Truncated frames under a 2-to-1 overload, 64 to 1,518 octets | none | 0 truncated, 615 refused whole | `overload_whole` |
 | Gate accuracy, engine | first cycle at or after the time | every change exact: 20,590 port gate changes, 6,507 hold edges, 173,830 stream gate changes, 10.9 M time-to-close checks over lists of 1, 2, 256 and random lengths with 32-cycle intervals, 77 swaps and 2 steps | `tb_time_gate` (`make build/unit/tb_time_gate/Vtb_time_gate`) |
-| Gate accuracy, top level | first cycle at or after the time | 1,524 hold edges, every cycle of `hold_req_o` and 987 first starts exact over lists of 1, 2, 256 and random lengths (`gate_accuracy`); 101 hold edges and 48 first starts exact across swaps (`gate_swap_past`) | `gate_accuracy`, `gate_swap_past` |
+| Gate accuracy, top level | first cycle at or after the time | 1,524 hold edges, every cycle of `hold_req_o` and 988 first starts exact over lists of 1, 2, 256 and random lengths (`gate_accuracy`); 101 hold edges and 47 first starts exact across swaps (`gate_swap_past`) | `gate_accuracy`, `gate_swap_past` |
 
 The throughput window is 200,000 cycles after warm-up, with every egress
 behind a standing queue so that store-and-forward latency does not show as
 idle wire (`doc/verification.rst`).
 
-Timing after synthesis is in `doc/timing.rst`. `make synth` builds the switch
-bottom up. It was run on the RTL before the stolen write slots, the per-side
-staging reads and the new cut-through lead. Two runs gave every unit netlist
-but the gate engine's, which was still in ABC after 94 minutes, so the switch
-was not linked. After
-buffering, the queue manager (434 ps), commit (1,086 ps), forwarding
-(1,354 ps) and management (972 ps) meet timing on their own. No whole-switch
-figure exists.
+Timing after synthesis is in `doc/timing.rst`. After buffering, the queue
+manager (434 ps), commit (1,086 ps), forwarding (1,354 ps) and management
+(972 ps) meet timing on their own, measured on earlier RTL, and the reworked
+transmit port (706 ps) and receive adapter (991 ps) meet it with
+`make synth-unit`. No whole-switch figure exists.
 
 ## Layout
 
@@ -144,62 +143,76 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- The tests listed in `dv/tests/known_failures.txt` fail, each with its
-  reason there, and stay in the suite: `gate_accuracy` (a preemptable frame
-  selected at its gate opening in the same cycle as an express frame offers
-  its first beat 5 cycles after selection instead of 4, because the staged-row
-  read port of `bj_tx_stage` serves the express side first) and
-  `ct_cond_psfp` (rewriting a stream filter with `BLOCK_OVERSIZE` clear reads
-  back the old entry, not traced).
-- The transmit frame start is on time only while at most three other sides
-  (four with a stolen write slot) are urgent at the bank of its first frame
-  read. That covers four 25 Gb/s ports starting together (`tb_bm_storm`
-  passes at seeds 1 to 6 with at least 2.1 cycles of slack), but not every
-  alignment of 18 sides. A hard bound needs deeper staging
-  (`doc/buffer_manager.rst`). The cut-through reader flags no urgent reads of
-  its own.
-- The express header wait grew from 10 to 18 cycles with the owed grant of
-  the preemptable headers, which can add up to 8 cycles to a cut-through
-  frame's latency. The worst 1 to 1 Gb/s figure measured is in the table
-  above, 1 cycle inside the target.
+- Three tests fail and stay in the suite, each listed with its reason in
+  `dv/tests/known_failures.txt`:
+  - `start_align`: with every port's gate opening at once, the preemptable
+    side of port 3 runs dry 12 cycles after its first beat. The express
+    frame of the same port starts 3 cycles later, and the preemptable side
+    loses its read urgency then while the MAC is still sending its frame.
+    Not traced further.
+  - `tb_tx_port_net_read_bounds`: with every urgent read granted at its
+    proved 9-cycle bound, a 25 Gb/s side gets one cell per 10 cycles and runs
+    dry, because its two reads go through one request register and their
+    waits add up. A hard mid-frame bound needs a second request register per
+    side or about 5 cycles of urgent wait (`doc/buffer_manager.rst`).
+  - `tb_time_gate_dense`: every list at 32-cycle entries with truncated last
+    entries, swaps and steps. Everything passes up to the first check after
+    a forward step, where stream gate 11 is still on its old entry. Not
+    traced.
+- Transmit read bounds: the frame start is covered (urgent reads first, at
+  most 9 cycles of wait, proved by `bank_arbiter_urgent`), but no side is
+  guaranteed against running dry in mid-frame for every alignment, as the two
+  failing tests above show.
+- Cut-through latency: the specification's stage-by-stage worst case from
+  1 Gb/s in to 1 Gb/s out, with every express header arriving at once, adds
+  up to 76 cycles, 12 over the target. The forwarding arbiter's owed
+  preemptable grant costs express headers up to 8 cycles, and a version that
+  lets nine express grants pass first could not be proved (bounds of 9 and
+  90 cycles stayed undecided after 40 minutes), so the arbiter is unchanged.
+  The worst measured figure is in the table above.
+- Express isolation at commit is strict: express contexts always go first,
+  so a sustained express overload can hold preemptable frames at commit
+  without bound. Express isolation under a preemptable storm also relies on
+  the preemptable queues' frame thresholds, because nothing reserves
+  descriptors for express copies (`storm_isolation` caps them at 256).
+- Area against the plan's budget (`make synth-unit`): the network transmit
+  port is 169,145 cells against 100,000, and its cut-through reader 23,900
+  against 20,000. The receive adapter is 48,979 against 60,000. The buffer
+  manager (440,099), forwarding (292,426), stream filtering (475,241),
+  commit (195,897) and management (272,408) were not reworked and are over
+  their budgets. The gate engine was restructured into slots and shared
+  calculators, but its per-list parameter registers (about 900 flops a list)
+  remain, and its synthesis has not finished.
+- Timing: the whole switch has not been synthesized as one or linked
+  bottom up. No unit has been laid out. `make pnr` is written and was checked
+  on one small module (`doc/timing.rst`).
+- Proofs: `make formal` proves the queue manager's answers, tail drops and
+  frame counts, selection across sides and length-aware gating at the formal
+  size, besides the earlier single-unit proofs. Queue order and no loss are
+  checked in simulation only (`bj_cq_assert`), because the proof at the
+  ports did not close. Cell ownership across the buffer manager, the gate
+  engine's cycle-boundary rule and the express bound end to end are not
+  proved, hold is proved at selection only, and `make coverage` is not
+  written.
+- Planted faults: two survivors are waived with their reasons in
+  `dv/mutants/waivers.txt` (M58 and M103).
+- Stream filtering: an identified frame whose own filter is disabled is not
+  passed to a wildcard filter. A filter write takes 5 cycles. A flood on one
+  meter commits at least 14 frames in 16 cycles.
+- `tb_commit` fails at seed 6 (not a suite seed): its model expects a frame
+  to cut through where the design's idle check is low. `tb_mgmt` fails when
+  its random stream is shifted, with `TBL_ERR` set after a command the model
+  expects to succeed. Neither is traced.
+- The testbench's receive MAC fails a test when `tready` stays low for more
+  than 42 cycles, while the specification now allows 50.
 - Time to close can read low in a cycle that a pending change cuts short or
   stretches, and an entry shorter than 32 cycles (after truncation by the
   cycle time) can delay the next change. Both limits are stated in
   `doc/interface.rst`. The stream gate copy-back times given there are
   worked out, not measured.
-- Stream filtering does not rewrite DEI of yellow frames and has no wildcard
-  filters. A flood on one meter commits at least 14 frames in 16 cycles.
-- Planted faults: three survivors are waived with their reasons in
-  `dv/mutants/waivers.txt`, one more than the two the requirements allow.
-  M38 (a stream filter hit flag out of reset set) was killed by `tb_psfp`
-  before the filter started exporting its cut-through hold flags and now
-  survives it, not traced. M39 (a stream gate's octet check register out of
-  reset valid) survives `psfp_gate_reset` at seeds 1, 2 and 38, not traced.
-  M58 (a dead statistics operation made live) survives `tb_mgmt`, and its
-  equivalence proof ran out of time.
-- Timing: whole-switch synthesis missed after three attempts. The single
-  Yosys run never finished, and the bottom-up `make synth` was not linked:
-  two runs finished every unit netlist but the gate engine's, which was
-  still in ABC mapping its list walkers after 94 minutes. Stream filtering
-  (475,241 cells) took 46 minutes. The best
-  figures are per unit after buffering: queue manager 434 ps, commit 1,086,
-  forwarding 1,354 and management 972 ps of slack, each on its own
-  (`doc/timing.rst`). The buffer manager and the transmit port have netlists
-  but no timing yet. Each network transmit port is 309,023 cells, half of
-  them the cut-through reader, which selects beats from every ingress ring in
-  flops. The ring should move to a per-reader copy fed by each ingress.
-  Nothing has been placed and routed at full size (`make pnr` is not written).
-- The FDB copies on single-port macros take 162,600 µm² against 67,400 µm²
+- The FDB copies on single-port macros take 162,600 um2 against 67,400 um2
   for the register-file tiles they replace (`doc/timing.rst`).
-- The proofs of `make formal` cover single units: read counts, bank wait
-  bounds, the forwarding arbiter's header wait, one bank's free list and the
-  selection rules. Cell ownership across units, queue order, the express
-  bound end to end and the gate engine's cycle-boundary rule are not proved,
-  and `make coverage` is not written.
 - Multicast is limited to one queued copy per cycle for the whole switch.
   Longer bursts are dropped at receive as `RX_DROP_COMMIT_FULL`.
-- Under overload the buffer manager tends to admit frames and then truncate
-  them, rather than refuse them whole, because its fill guarantee for reserves
-  uses a stricter pool than admission.
 - At 65-octet frames a transmit side needs 8 cycles a frame against a wire time
   of 8.7 at 25 Gb/s, so one more cycle in that path would break line rate.
