@@ -273,6 +273,41 @@ The transmit port is still over its budget. Beyond the cut-through reader,
 the cells sit in the two side readers' four-row cell FIFOs in flops, the
 staging, the shaper (13,000) and length-aware gating (12,000).
 
+Gate engine after the restructuring
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-unit UNIT=bj_time_gate`` finished for the first time on the
+restructured engine (commit 429bf68, one core at low priority beside a CI
+run). Yosys took 40 minutes of wall time (2,391 s by its own count, against a
+target of 30 minutes), and the netlist is far over its budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Budget
+     - WNS netlist
+     - TNS netlist
+     - Hold WNS
+   * - ``bj_time_gate``
+     - 1,524,508
+     - 150,000
+     - -2,230
+     - -55,786,011
+     - 72
+
+About 151,000 of the cells are flops. By module the cells go to the 72 list
+units (``bj_gate_list``, about 480,000 with their registers), the 80 walkers
+(``bj_gate_walker``, about 455,000), the 8 time-to-close units
+(``bj_gate_ttc``, about 144,000) and the register windows (``bj_gate_regs``,
+about 115,000). The worst netlist path runs from the time counter
+(``u_counter/time_o``) through 78 cells to the time to close of port list 1
+(``g_list[1].u_list/g_port.u_ttc/ttc_o``). The per-list parameter registers
+(pending, operational and bank copies of the list parameters) and the walker
+slots with their 64-bit comparators are what the next rework must take into
+shared RAM and shared logic.
+
 Whole switch
 ~~~~~~~~~~~~
 

@@ -181,8 +181,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   manager (440,099), forwarding (292,426), stream filtering (475,241),
   commit (195,897) and management (272,408) were not reworked and are over
   their budgets. The gate engine was restructured into slots and shared
-  calculators, but its per-list parameter registers (about 900 flops a list)
-  remain, and its synthesis has not finished.
+  calculators, but its first finished synthesis gives 1,524,508 cells
+  against 150,000 and 40 minutes of Yosys against 30, with a netlist WNS of
+  -2,230 ps from the time counter to the time to close (`doc/timing.rst`).
 - Timing: the whole switch has not been synthesized as one or linked
   bottom up. No unit has been laid out. `make pnr` is written and was checked
   on one small module (`doc/timing.rst`).
