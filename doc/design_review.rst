@@ -193,8 +193,9 @@ case in the test plan (``doc/verification.rst``).
      - Each list keeps only its running entry and two slots with comparators
        in flops; the next-change arithmetic runs in calculators shared by all
        lists.
-     - ``tb_time_gate``, ``make synth-unit UNIT=bj_time_gate``; the whole
-       switch is not yet linked (``doc/timing.rst``)
+     - ``tb_time_gate``, ``make synth-unit UNIT=bj_time_gate`` (finishes
+       in 40 minutes but gives 1.52 million cells, far over the budget); the
+       whole switch is not yet linked (``doc/timing.rst``)
    * - CR9
      - minor
      - Rewriting stream filter 2 without ``BLOCK_OVERSIZE`` reads back the
