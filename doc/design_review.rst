@@ -208,7 +208,8 @@ case in the test plan (``doc/verification.rst``).
      - Three planted faults survive, one more than the two waivers allowed.
      - A reset read of every gate's octet count and a check of the first
        lookup after reset kill M38 and M39. M58 stays waived with its
-       argument.
+       argument. Six waivers stand, four over the limit, because four new
+       rows (M66, M83, M91, M92) have no killing case yet.
      - ``tb_psfp``, ``make mutants``
    * - CR11
      - major
