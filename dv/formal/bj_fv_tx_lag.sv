@@ -6,6 +6,7 @@
 
 module bj_fv_tx_lag
   import bj_pkg::*;
+  import bj_tx_fit_pkg::*;
 (
     input logic                                   clk_i,
     input logic                                   rst_ni,
@@ -17,9 +18,6 @@ module bj_fv_tx_lag
 );
 
   localparam int Stages = 3;
-  localparam int LatencyNs = 32;
-  localparam int WireOctets = 20;
-  localparam int CalcW = 48;
 
   bj_desc_t [NUM_CLASSES-1:0] front_desc;
   logic [NUM_CLASSES-1:0] fresh;
@@ -87,27 +85,6 @@ module bj_fv_tx_lag
       if (rst_ni && !change_q[c]) assume (len_i[c] == len_q[c] && edit_i[c] == edit_q[c]);
     end
   end
-
-  // The rule at twice the rate, so 2.5 Gb/s stays whole:
-  // (L' + 20) * 16 <= (ttc - 32) * 2R
-  function automatic logic fits(input logic [LEN_W-1:0] len, input bj_edit_e edit,
-                                input logic [TTC_W-1:0] ttc, input bj_speed_e speed);
-    logic [CalcW-1:0] sent;
-    logic [CalcW-1:0] rate2;
-    if (len == '0) sent = CalcW'(MAX_FRAME_OCTETS);
-    else if (edit == EDIT_PUSH) sent = CalcW'(len) + CalcW'(4);
-    else if (edit == EDIT_POP && 32'(len) < MIN_FRAME_OCTETS + 4) sent = CalcW'(MIN_FRAME_OCTETS);
-    else if (edit == EDIT_POP) sent = CalcW'(len) - CalcW'(4);
-    else sent = CalcW'(len);
-    case (speed)
-      SPEED_1G:  rate2 = CalcW'(2);
-      SPEED_2G5: rate2 = CalcW'(5);
-      SPEED_10G: rate2 = CalcW'(20);
-      default:   rate2 = CalcW'(50);
-    endcase
-    return 32'(ttc) >= LatencyNs &&
-        (sent + CalcW'(WireOctets)) * CalcW'(16) <= (CalcW'(ttc) - CalcW'(LatencyNs)) * rate2;
-  endfunction
 
   always_comb begin
     if (rst_ni && known_q[Stages-1]) begin

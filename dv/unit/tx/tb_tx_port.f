@@ -1,5 +1,6 @@
 -f rtl/common/bj_common.f
 -f rtl/tx/bj_tx.f
 dv/unit/tx/tb_tx_port.sv
+rtl/tx/bj_tx_fit_pkg.sv
 rtl/tx/bj_tx_assert_lag.sv
 rtl/tx/bj_tx_assert_select.sv
