@@ -3,6 +3,7 @@ rtl/tx/bj_tx_lag.sv
 rtl/tx/bj_tx_cbs.sv
 rtl/tx/bj_tx_monitor.sv
 rtl/tx/bj_tx_stage.sv
+rtl/tx/bj_tx_row_fifo.sv
 rtl/tx/bj_tx_reader.sv
 rtl/tx/bj_tx_fetch.sv
 rtl/tx/bj_tx_editor.sv

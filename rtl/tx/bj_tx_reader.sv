@@ -256,7 +256,7 @@ module bj_tx_reader
     end
   end
 
-  bj_fifo #(
+  bj_tx_row_fifo #(
       .WIDTH($bits(bj_cell_row_t)),
       .DEPTH(CellDepth)
   ) u_cell_fifo (
