@@ -130,6 +130,19 @@ module bj_tx_adapter
   logic [NUM_SIDES-1:0] ed_end_valid;
   logic [NUM_SIDES-1:0] fetch_ready;
   logic [NUM_SIDES-1:0] side_urgent;
+  logic [NUM_SIDES-1:0] side_flag;
+
+  // Read streams: each side's own requests, and the second frame read of
+  // each side, which goes out on the other side's stream
+  logic [NUM_SIDES-1:0] own_valid;
+  logic [NUM_SIDES-1:0] own_ready;
+  bj_rd_req_t [NUM_SIDES-1:0] own_req;
+  logic [NUM_SIDES-1:0] own_rsp_valid;
+  logic [NUM_SIDES-1:0] second_valid;
+  logic [NUM_SIDES-1:0] second_ready;
+  bj_rd_req_t [NUM_SIDES-1:0] second_req;
+  logic [NUM_SIDES-1:0] second_rsp_valid;
+  bj_cell_row_t [NUM_SIDES-1:0] second_rsp_row;
 
   assign block_first[SIDE_EXP] = 1'b0;
   assign block_first[SIDE_PRE] = hold_req_i;
@@ -190,6 +203,11 @@ module bj_tx_adapter
         .rd_urgent_o      (side_urgent[s]),
         .rd_rsp_valid_i   (side_rsp_valid[s]),
         .rd_rsp_row_i     (rd_rsp_row_i[s]),
+        .rd2_valid_o      (second_valid[s]),
+        .rd2_ready_i      (second_ready[s]),
+        .rd2_req_o        (second_req[s]),
+        .rd2_rsp_valid_i  (second_rsp_valid[s]),
+        .rd2_rsp_row_i    (second_rsp_row[s]),
         .cell_valid_o     (cell_valid[s]),
         .cell_ready_i     (cell_ready[s]),
         .cell_row_o       (cell_row[s])
@@ -292,15 +310,42 @@ module bj_tx_adapter
     `BJ_ASSERT(AdapterDoneBusy, done[s] |-> busy_q[s])
   end
 
-  // Only the side on the wire may be urgent, and the preemptable side is held
-  // back while an express frame is in flight, so a bank sees at most one
-  // urgent reader per port. A side can still be reading after its last beat
-  // (a pop shortens the frame), and those reads are no longer urgent.
-  assign rd_urgent_o[SIDE_EXP] = side_urgent[SIDE_EXP] && flight_q[SIDE_EXP];
-  assign rd_urgent_o[SIDE_PRE] = side_urgent[SIDE_PRE] && flight_q[SIDE_PRE]
-      && !flight_q[SIDE_EXP];
+  // A side is urgent only while its frame is in flight. A side can still be
+  // reading after its last beat (a pop shortens the frame), and those reads
+  // are no longer urgent. The preemptable side keeps its flag while an
+  // express frame starts, because the MAC goes on taking its beats until it
+  // preempts the frame, so both sides of a port can be urgent for a while.
+  assign side_flag = side_urgent & flight_q;
 
-  `BJ_ASSERT(AdapterOneUrgent, !(rd_urgent_o[SIDE_EXP] && rd_urgent_o[SIDE_PRE]))
+  // Each stream carries its own side's requests and, when it has nothing of
+  // its own or only a read that is not urgent, the other side's second frame
+  // read. A request that loses the stream in this way has not been granted,
+  // and the arbiter keeps no state for it.
+  for (genvar l = 0; l < NUM_SIDES; l++) begin : g_lane
+    localparam int Other = NUM_SIDES - 1 - l;
+    logic lend;
+    logic [RD_LAT-1:0] lent_q;
+
+    assign lend = second_valid[Other]
+        && (!own_valid[l] || side_flag[Other] && !side_flag[l]);
+    assign rd_valid_o[l] = own_valid[l] || second_valid[Other];
+    assign rd_req_o[l] = lend ? second_req[Other] : own_req[l];
+    assign rd_urgent_o[l] = lend ? side_flag[Other] : side_flag[l];
+    assign own_ready[l] = rd_ready_i[l] && !lend;
+    assign second_ready[Other] = rd_ready_i[l] && lend;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lent_q <= '0;
+      end else begin
+        lent_q <= {lent_q[RD_LAT-2:0], lend && rd_ready_i[l]};
+      end
+    end
+
+    assign own_rsp_valid[l] = rd_rsp_valid_i[l] && !lent_q[RD_LAT-1];
+    assign second_rsp_valid[Other] = rd_rsp_valid_i[l] && lent_q[RD_LAT-1];
+    assign second_rsp_row[Other] = rd_rsp_row_i[l];
+  end
 
   // Cut-through reader on the express side of a network port
   assign ct_beat_ready = beat_ready[SIDE_EXP] && ct_sel[SIDE_EXP] && !start_i[SIDE_EXP];
@@ -308,10 +353,10 @@ module bj_tx_adapter
   if (PORT == MGMT_PORT) begin : g_no_ct
     logic unused_ct;
     assign unused_ct = ^{ct_claim_i, ct_prog_i, ct_stream_i, speed_i, ct_beat_ready};
-    assign rd_valid_o = side_rd_valid;
-    assign side_rd_ready = rd_ready_i;
-    assign rd_req_o = side_rd_req;
-    assign side_rsp_valid = rd_rsp_valid_i;
+    assign own_valid = side_rd_valid;
+    assign side_rd_ready = own_ready;
+    assign own_req = side_rd_req;
+    assign side_rsp_valid = own_rsp_valid;
     assign ct_beat_valid = 1'b0;
     assign ct_beat = '0;
     assign ct_beat_first = 1'b0;
@@ -366,16 +411,16 @@ module bj_tx_adapter
         .ct_ready_o      (ct_rd_ready),
         .ct_req_i        (ct_rd_req),
         .ct_rsp_valid_o  (ct_rsp_valid),
-        .rd_valid_o      (rd_valid_o[SIDE_EXP]),
-        .rd_ready_i      (rd_ready_i[SIDE_EXP]),
-        .rd_req_o        (rd_req_o[SIDE_EXP]),
-        .rd_rsp_valid_i  (rd_rsp_valid_i[SIDE_EXP])
+        .rd_valid_o      (own_valid[SIDE_EXP]),
+        .rd_ready_i      (own_ready[SIDE_EXP]),
+        .rd_req_o        (own_req[SIDE_EXP]),
+        .rd_rsp_valid_i  (own_rsp_valid[SIDE_EXP])
     );
 
-    assign rd_valid_o[SIDE_PRE] = side_rd_valid[SIDE_PRE];
-    assign side_rd_ready[SIDE_PRE] = rd_ready_i[SIDE_PRE];
-    assign rd_req_o[SIDE_PRE] = side_rd_req[SIDE_PRE];
-    assign side_rsp_valid[SIDE_PRE] = rd_rsp_valid_i[SIDE_PRE];
+    assign own_valid[SIDE_PRE] = side_rd_valid[SIDE_PRE];
+    assign side_rd_ready[SIDE_PRE] = own_ready[SIDE_PRE];
+    assign own_req[SIDE_PRE] = side_rd_req[SIDE_PRE];
+    assign side_rsp_valid[SIDE_PRE] = own_rsp_valid[SIDE_PRE];
   end
 
   // Side state

@@ -399,9 +399,12 @@ module bj_tx_ct_reader
   assign row_in.row = rd_rsp_row_i;
   assign row_in_valid = rd_rsp_valid_i && !fill_end_q && rsp_index_q >= fill_cell;
 
-  bj_fifo #(
+  // The RAM gets twice the rows the FIFO needs, so that it is placed in a
+  // register-file macro (128 rows per tile anyway) and not in flops
+  bj_tx_row_fifo #(
       .WIDTH($bits(row_entry_t)),
-      .DEPTH(RowDepth)
+      .DEPTH(RowDepth),
+      .RAM_DEPTH(2 * RowDepth)
   ) u_row_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

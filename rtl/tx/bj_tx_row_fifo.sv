@@ -10,6 +10,7 @@
 module bj_tx_row_fifo #(
     parameter int WIDTH = 8,
     parameter int DEPTH = 8,
+    parameter int RAM_DEPTH = DEPTH,
     localparam int CountW = $clog2(DEPTH + 1)
 ) (
     input  logic              clk_i,
@@ -24,8 +25,8 @@ module bj_tx_row_fifo #(
     output logic [CountW-1:0] count_o
 );
 
-  // One RAM row more than needed beside the output register
-  localparam int RamDepth = DEPTH;
+  // The RAM never holds more than DEPTH - 1 rows beside the output register
+  localparam int RamDepth = RAM_DEPTH;
   localparam int PtrW = RamDepth > 1 ? $clog2(RamDepth) : 1;
 
   logic [PtrW-1:0] wr_ptr_q;
@@ -112,7 +113,7 @@ module bj_tx_row_fifo #(
   `BJ_ASSERT(RowFifoNoOverflow, in_valid_i && !clear_i |-> in_ready_o || !push)
   `BJ_ASSERT(RowFifoCountInRange, count_q <= CountW'(DEPTH))
   `BJ_ASSERT(RowFifoCountSplit, count_q == ram_count_q + CountW'(out_valid_q))
-  `BJ_ASSERT(RowFifoRamBound, ram_count_q < CountW'(RamDepth))
+  `BJ_ASSERT(RowFifoRamBound, ram_count_q < CountW'(DEPTH))
   `BJ_ASSERT(RowFifoReadApart, ram_read && ram_write |-> rd_ptr_q != wr_ptr_q)
   `BJ_ASSERT_KNOWN(RowFifoOutValidKnown, out_valid_o)
 
