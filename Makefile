@@ -65,7 +65,6 @@ $(BUILD)/tests.txt: $(UNIT_BINS) $(TOP_BIN) FORCE
 	@# Cases that fail today run under names of their own, so the runs above
 	@# keep checking everything else
 	@echo "tb_time_gate_dense 900 $(BUILD)/unit/tb_time_gate/Vtb_time_gate $(RUN_FLAGS) +verilator+seed+1 +dense" >> $@
-	@echo "tb_tx_port_net_read_bounds 900 $(BUILD)/unit/tb_tx_port_net/Vtb_tx_port_net $(RUN_FLAGS) +verilator+seed+1 +read_bounds" >> $@
 	@grep -v '^\s*#' dv/tests/tests.txt | grep -v '^\s*$$' | while read -r name seed cycles; do \
 	  echo "$$name 1500 $(TOP_BIN) $(RUN_FLAGS) +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +CYCLES=$$cycles" >> $@; done
 

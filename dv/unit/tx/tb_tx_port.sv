@@ -1039,8 +1039,7 @@ module tb_tx_port
     if (DutPort == MGMT_PORT && select_checks == 0) $fatal(1, "no joint selection was timed");
     $display("%s: %0d first beats timed after %0d joint selections", TbName, select_checks,
              joint_starts);
-    $display("PASS %s%s: %0d checks", TbName, $test$plusargs("read_bounds") ? "_read_bounds" : "",
-             checks);
+    $display("PASS %s: %0d checks", TbName, checks);
     $finish;
   end
 
@@ -1528,7 +1527,7 @@ module tb_tx_port
     cfg.cbs_enable <= '0;
     bounded_grant = 1'b0;
     cfg.speed <= SPEED_25G;
-    if ($test$plusargs("read_bounds")) read_bounds();
+    read_bounds();
 
     if (ts_checked == 0) $fatal(1, "no egress timestamp checked");
     if (stats_checked != frames_done)
