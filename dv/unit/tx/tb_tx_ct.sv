@@ -129,6 +129,7 @@ module tb_tx_ct
   int tag_frame[int];
   int win_beats = 0;
   int win_stops = 0;
+  int win_meets = 0;
 
   // Results
   int cycle = 0;
@@ -566,6 +567,11 @@ module tb_tx_ct
         if (dut.u_adapter.g_ct.u_ct_reader.from_row) row_beats++;
         else win_beats++;
       end
+      // A stream beat that finds the window empty while the last window beat
+      // is still being read out
+      if (dut.u_adapter.g_ct.u_ct_reader.take && dut.u_adapter.g_ct.u_ct_reader.win_pend_q
+          && dut.u_adapter.g_ct.u_ct_reader.win_rd_q == dut.u_adapter.g_ct.u_ct_reader.win_in_q)
+        win_meets++;
       if (dut.u_adapter.g_ct.u_ct_reader.ours && !dut.u_adapter.g_ct.u_ct_reader.take
           && !dut.u_adapter.g_ct.u_ct_reader.win_stop_q)
         win_stops++;
@@ -782,6 +788,22 @@ module tb_tx_ct
       run(ids, 40, "late claims at 25 Gb/s");
       if (row_beats != 0)
         $fatal(1, "late claims: %0d beats from rows, want all from the window", row_beats);
+    end
+
+    // A sink that takes a beat in every cycle drains the window faster than
+    // the stream fills it, so stream beats arrive while the last window beat
+    // is still on its way to the output. tvalid may drop in such frames.
+    begin
+      int ids[$];
+      set_speeds(SPEED_25G, SPEED_25G);
+      out_rate = 128.0;
+      for (int i = 0; i < 6; i++) ids.push_back(make_frame(300 + 211 * i, 1'b1, EDIT_KEEP, 0, 0));
+      win_meets = 0;
+      check_underrun = 0;
+      run(ids, 40, "fast sink at 25 Gb/s");
+      check_underrun = 1;
+      $display("%s: %0d stream beats met a window read in flight", TbName, win_meets);
+      if (win_meets == 0) $fatal(1, "fast sink: no stream beat met a window read in flight");
     end
 
     // A long run at 25 Gb/s, the reader on the banks
