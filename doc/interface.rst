@@ -192,29 +192,35 @@ Inside the switch this rests on the read bound of the buffer manager. A
 64-octet cell lasts 6.55 cycles on a 25 Gb/s wire, and a transmit side keeps
 two reads in flight, so the turnaround of a read (the cycle it is issued, its
 wait for the bank, and the 3 cycles to the returned row) must stay under the
-13.1 cycles of two cells. Each side flags its read urgent while the side is
-on the wire, its frame still has reads to issue and it holds fewer than two
-rows of the frame (read back or granted). The preemptable side of a port
-flags nothing while an express frame is in flight, so at most nine sides are
-urgent. An urgent read goes ahead of every other request at its bank, in a
-write slot too as long as the bank has not given four write slots to urgent
-reads in the last 50 cycles. It then waits at most 9 cycles, and the
-turnaround is at most 13. Without those write slots the wait is at most 17
-cycles, which happens only when nine sides meet at one bank twice within 50
-cycles.
+13.1 cycles of two cells. The two reads of a side wait at the banks at the
+same time, one on the side's own read stream and one on the other side's
+stream of the port, which that side lends while it has no urgent read of its
+own, so their waits don't add up. Each side flags its reads
+urgent while its frame is in flight, still has reads to issue and the side
+holds fewer than three rows of the frame (read back or granted). The
+preemptable side keeps its flag while an express frame of the port starts,
+because the MAC goes on sending the preemptable frame until it preempts it.
+An urgent read goes ahead of every other request at its bank, in a write
+slot too as long as the bank has not given four write slots to urgent reads
+in the last 50 cycles. The urgent reads of a port share one place in the
+bank's round-robin, so a read waits at most 9 cycles, and the turnaround is
+at most 13. Without those write slots the wait is at most 17 cycles, which
+happens only when nine ports meet at one bank twice within 50 cycles. When
+both streams of a port hold urgent reads for the same bank, the second one
+waits for the next turn of the port, and the proof of the bank arbiter does
+not cover that case.
 
-At a frame start cells 0 and 1 come from staging and the read of cell 2 is
-issued in the start cycle, ahead of any staging read that is still waiting.
-Its row is back within 13 cycles of the start, about 4 cycles before the
-first beat of cell 2 is due at 25 Gb/s. Every later read is issued in the
-cycle the row that names it returns. The two reads of a side go through one
-request register, so their waits add up. A side whose every read waits the
-full 9 cycles gets one cell per 10 cycles and runs dry at 25 Gb/s, so the
-mid-frame guarantee rests on the sides of an aligned start passing the
-following banks one by one, which holds while the cells of a frame lie in
-consecutive banks. The buffer manager ensures that while every bank has free
-cells. When banks run empty a frame can collect several cells in one bank,
-and then a side can run dry inside a frame.
+At a frame start cells 0 and 1 come from staging, and the reads of cells 2
+and 3 are issued in the start cycle, ahead of any staging read that is still
+waiting. The row of cell 2 is back within 13 cycles of the start, about 4
+cycles before the first beat of cell 2 is due at 25 Gb/s. Every later read
+is issued in the cycle the row that names it returns. A side whose every
+urgent read waits the full 9 cycles gets a row every 12 cycles on each of
+its two reads, one row per 6 cycles in all, which is faster than the wire.
+This needs the two reads in flight at different banks, which holds while the
+cells of a frame lie in consecutive banks. The buffer manager ensures that
+while every bank has free cells. When banks run empty a frame can collect
+several cells in one bank, and then a side can run dry inside a frame.
 
 Management port
 ---------------

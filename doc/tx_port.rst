@@ -254,36 +254,76 @@ reported by ``tx_stat_o`` may have been popped well before.
 Reader
 ------
 
-The reader of a side holds one request register towards the buffer manager,
-which stays valid until ``rd_ready_i``. At the start it is given the
-addresses of cells 2 and 3 and loads the read of cell 2 in the start cycle.
-A staging read that still waits in the register then moves to a parked
-register and goes out after the frame reads, which is the only case in which
-the request changes before its grant. Each row of cell ``n`` that comes back
-gives ``next2``, the address of cell ``n + 2``, which is loaded in the same
-cycle when the register is free, or queued, as long as that cell is still
-part of the frame by ``desc.cells``. The reader never follows a pointer of the last cell. Rows go
-into an eight-row cell FIFO, and a read is only issued when the FIFO can take
-its row, because responses have no ready. A shift register of ``RD_LAT``
-stages tells whether a response is a staging row or a frame row.
+The reader of a side has two request registers towards the buffer manager,
+and each stays valid until its grant. The main register sits on the side's
+own read stream and carries both frame reads and staging reads. The second
+register carries frame reads only. The adapter puts it on the other side's
+read stream whenever that stream has no request of its own, or only one that
+is not urgent while the second read is (see "Shared read streams" below).
+At the start the reader is given the addresses of cells 2 and 3 and loads
+both reads in the start cycle, cell 2 into the main register. A staging read
+that still waits in the main register then moves to a parked register and
+goes out after the frame reads. The same happens later in the frame whenever
+a frame read finds both registers taken and the main one holds a staging
+read, so a frame read never waits behind a staging read. These are the only
+cases in which a request changes before its grant.
+
+Each row of cell ``n`` that comes back gives ``next2``, the address of cell
+``n + 2``, which is loaded in the same cycle when a register is free, or
+queued, as long as that cell is still part of the frame by ``desc.cells``.
+The reader never follows a pointer of the last cell. At most two frame reads
+are out at a time. The two reads wait at different banks, so their rows can
+come back in either order or in the same cycle. Each read carries the parity
+of its cell index, and a row whose cell is not the next one in order waits
+in a held row register until the row before it has come back. Rows go into
+an eight-row cell FIFO in cell order, and a read is only issued when the
+FIFO can take its row, because responses have no ready. The FIFO keeps its
+rows in a two-port RAM behind one output register (``bj_tx_row_fifo``), so
+it shows the same handshake and fill as a FIFO in flops. Shift registers of
+``RD_LAT`` stages tell whether a response on the own stream is a staging row
+or a frame row, and which parity each row has.
 
 The reader raises its urgent flag while its frame still has reads to grant
-and fewer than two of its rows are in the FIFO or granted and on their way
-back. The flag is registered from the next cycle's state and applies to
-whatever request holds the register, staging reads included. The adapter
-passes it on as ``rd_urgent_o`` only while the side has a frame in flight,
-and for the preemptable side only while no express frame is in flight. The
-buffer manager serves urgent reads first (``doc/buffer_manager.rst``,
-"Transmit read bounds"). On a network port the express side's flag comes from
-the side reader only, and it also covers a cut-through read that holds the
-stream while the side reader is urgent. ``tb_tx_port`` fails when no read is
-ever flagged urgent.
+and fewer than three of its rows are in the FIFO, held, or granted and on
+their way back. The flag is registered from the next cycle's state and
+applies to whatever request holds either register, staging reads included.
+With a limit of two rows a 25 Gb/s side ran dry in ``tb_tx_port_net`` when
+every read waited its full bound, because the fetcher takes rows out of the
+FIFO up to two rows before it sends them. The adapter passes the flag on
+only while the side has a frame in flight. The preemptable side keeps its
+flag while an express frame starts, because the MAC goes on taking its
+beats until it preempts the frame at a fragment boundary. Both sides of a
+port can therefore be urgent for a while. The buffer manager serves urgent
+reads first (``doc/buffer_manager.rst``, "Transmit read bounds"). On a
+network port the express side's flag comes from the side reader only, and
+it also covers a cut-through read that holds the stream while the side
+reader is urgent. ``tb_tx_port`` fails when no read is ever flagged urgent.
 
-At a full grant rate two reads take about five cycles from response to
-response, which gives far more than the one cell per 6.55 cycles that a
-25 Gb/s side needs. The testbench checks that a side with its sink always
-ready sends at least one beat per 1.64 cycles while the banks grant 60 % of
-the requests.
+A read flagged urgent is granted within 9 cycles and its row is back 3
+cycles later, and the next read of that register is loaded in the cycle the
+row returns. Each register therefore brings a row every 12 cycles, and the
+two together one row per 6 cycles, which is more than the one cell per 6.55
+cycles that a 25 Gb/s side needs. ``tb_tx_port_net`` checks this in its
+read-bound case, which grants every urgent read after exactly 9 cycles and
+every other read after 35, with a MAC that takes beats at exactly 25 Gb/s,
+and fails on any cycle in which a side runs dry inside a frame. The same
+bench also checks that a side with its sink always ready sends at least one
+beat per 1.64 cycles while the banks grant 60 % of the requests.
+
+Shared read streams
+~~~~~~~~~~~~~~~~~~~
+
+Each side's read stream carries that side's own requests and the second
+frame read of the other side. The own request goes first, except that an
+urgent second read goes ahead of an own request that is not urgent. When the
+choice moves to the other request, the request that loses the stream has
+not been granted, and the arbiter keeps no state for it. A shift register of
+``RD_LAT`` stages sends each response back to the side that made the read.
+The request of the second read keeps the release fields of its own frame,
+so the bank credits the right context whichever stream carried it. Because
+at most one side of a port drains at a time, apart from the start of an
+express frame beside a preemptable one, the other side's stream is mostly
+free.
 
 Fetcher and editor
 ------------------

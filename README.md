@@ -143,26 +143,25 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- Three tests fail and stay in the suite, each listed with its reason in
+- Two tests fail and stay in the suite, each listed with its reason in
   `dv/tests/known_failures.txt`:
   - `start_align`: with every port's gate opening at once, the preemptable
-    side of port 3 runs dry 12 cycles after its first beat. The express
-    frame of the same port starts 3 cycles later, and the preemptable side
-    loses its read urgency then while the MAC is still sending its frame.
-    Not traced further.
-  - `tb_tx_port_net_read_bounds`: with every urgent read granted at its
-    proved 9-cycle bound, a 25 Gb/s side gets one cell per 10 cycles and runs
-    dry, because its two reads go through one request register and their
-    waits add up. A hard mid-frame bound needs a second request register per
-    side or about 5 cycles of urgent wait (`doc/buffer_manager.rst`).
+    side of port 3 ran dry 12 cycles after its first beat, because it lost
+    its read urgency when the express frame of the same port started while
+    the MAC was still sending the preemptable frame. The preemptable side
+    now keeps its flag, and the test has not been rerun on that design.
   - `tb_time_gate_dense`: every list at 32-cycle entries with truncated last
     entries, swaps and steps. Everything passes up to the first check after
     a forward step, where stream gate 11 is still on its old entry. Not
     traced.
-- Transmit read bounds: the frame start is covered (urgent reads first, at
-  most 9 cycles of wait, proved by `bank_arbiter_urgent`), but no side is
-  guaranteed against running dry in mid-frame for every alignment, as the two
-  failing tests above show.
+- Transmit read bounds: each side keeps two reads waiting at the banks at
+  once (the second on the other side's read stream), and `tb_tx_port_net`
+  shows no side running dry with every urgent read granted at its 9-cycle
+  bound. The bound needs the two reads of a side at different banks, which
+  fails when banks run out of free cells and a frame collects several cells
+  in one bank. Both read streams of a port can now be urgent at once, which
+  the harness of the `bank_arbiter_urgent` proof still rules out, so the
+  proof does not cover a port whose two urgent reads meet at one bank.
 - Cut-through latency: the specification's stage-by-stage worst case from
   1 Gb/s in to 1 Gb/s out, with every express header arriving at once, adds
   up to 76 cycles, 12 over the target. The forwarding arbiter's owed
