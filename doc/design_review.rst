@@ -165,12 +165,13 @@ case in the test plan (``doc/verification.rst``).
        starve a 25 Gb/s side mid-frame when every read waits long.
      - Urgent reads go first at each bank and may take write slots in short
        bursts, and a side issues each read as soon as its address is known.
-       The start of a frame is covered. A hard bound in mid-frame is not met,
-       because a side's two reads share one request register
-       (``doc/buffer_manager.rst``).
+       Each side has a second request register on the other side's read
+       stream, so its two reads wait at the banks together, and it is urgent
+       below three rows in hand. The preemptable side keeps its flag while an
+       express frame of its port starts.
      - ``make formal`` (``bank_arbiter``, ``bank_arbiter_urgent``),
-       ``tb_buffer_manager``, ``tb_bm_storm``, ``start_align`` and
-       ``tb_tx_port_net_read_bounds`` (both fail, see the known issues)
+       ``tb_buffer_manager``, ``tb_bm_storm``, ``tb_tx_port_net`` (every
+       read at its bound) and ``start_align`` (see the known issues)
    * - CR6
      - major
      - Four 10 Gb/s ports send preemptable broadcast of 64 octets, about 1.3

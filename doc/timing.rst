@@ -273,6 +273,67 @@ The transmit port is still over its budget. Beyond the cut-through reader,
 the cells sit in the two side readers' four-row cell FIFOs in flops, the
 staging, the shaper (13,000) and length-aware gating (12,000).
 
+Transmit port, cell rows in RAM
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-unit UNIT=bj_tx_port`` was run again on port 0 on the RTL of
+commit 3f0db11, in one slot of a loaded machine. That RTL has the urgent
+reads and eight-row cell FIFOs in flops in both side readers. The figures
+below are the Yosys netlist, and the buffered column is after
+``repair_design``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Cells
+     - Cells buffered
+     - WNS netlist
+     - WNS buffered
+     - Hold WNS
+   * - 3f0db11
+     - 170,410
+     - 185,404
+     - 719
+     - 618
+     - 52
+
+By submodule the netlist of 3f0db11 holds these cells:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Submodule
+     - Cells
+   * - Side 0 reader cell FIFO (``bj_fifo``, 8 rows in flops)
+     - 22,332
+   * - Side 1 reader cell FIFO
+     - 22,317
+   * - Staging (``bj_tx_stage``, with its two write FIFOs of 6,314)
+     - 14,337
+   * - Shaper (``bj_tx_cbs``)
+     - 13,076
+   * - Cut-through reader (``bj_tx_ct_reader``, with its four-row FIFO of
+       10,972)
+     - 13,013 + 10,972
+   * - Length-aware gating (``bj_tx_lag``)
+     - 12,171
+   * - Editors, one per side
+     - 10,694 each
+   * - Fetchers, one per side
+     - 8,100 and 8,103
+   * - Adapter's own logic
+     - 6,932
+
+The three largest are the two reader cell FIFOs and the cut-through reader.
+The worst path on both netlists starts at ``cfg_i`` (the port's speed) and
+ends in the preemptable editor's shaping register.
+
+Each side reader's cell FIFO and the cut-through reader's row FIFO now keep
+their rows in a ``bj_ram_tp`` RAM behind one output register
+(``bj_tx_row_fifo``). The synthesis of that RTL had not been run when this
+was written.
+
 Gate engine after the restructuring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

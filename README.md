@@ -201,7 +201,11 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   `dv/mutants/waivers.txt`, four more than the two the requirements allow:
   M58 and M103, and four new rows with no killing case yet (M66 in the
   cut-through window, M83 in transmit read urgency, M91 and M92 in the gate
-  engine's calculator and walker).
+  engine's calculator and walker). Since that run `dv/mutants/run.sh` shows
+  M66 killed by `tb_tx_ct` and M83 by `tb_tx_port_net`, their waivers are
+  gone, and M82 and M85 left the table because the transmit reader and
+  adapter lines they changed are gone. Four waivers stand, two over the
+  limit.
 - Stream filtering: an identified frame whose own filter is disabled is not
   passed to a wildcard filter. A filter write takes 5 cycles. A flood on one
   meter commits at least 14 frames in 16 cycles.
