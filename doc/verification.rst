@@ -27,9 +27,10 @@ synchronizer model, the DUT and the bus-functional models.
        its fragment has 60 octets and at least 64 octets remain, so frames
        under 124 octets are never cut. Each side has a receive FIFO of 512
        octets at 25 Gb/s and 256 octets at lower speeds, and an overflow fails
-       the test. So does ``tready`` low for more than 42 cycles in a row after
-       initialization. The beats taken by the switch are counted per side, so
-       a test can assert reset at an exact beat.
+       the test. So does ``tready`` low for more than 50 cycles in a row after
+       initialization, the longest wait the interface specification allows.
+       The beats taken by the switch are counted per side, so a test can
+       assert reset at an exact beat.
    * - Transmit MAC (``bj_tb_tx_mac``)
      - A 128-octet FIFO per side, drained onto one wire at line rate.
        ``tready`` falls when the FIFO is full, when a test stalls the port,

@@ -1344,7 +1344,7 @@ package bj_tb_pkg;
   int rx_fifo_octets_fast = 512;
   bit tx_underrun_fatal = 1;
   longint tx_underruns;
-  localparam int RX_WAIT_MAX = 42;
+  localparam int RX_WAIT_MAX = 50;
   int rx_tready_low_peak;
   int tx_fifo_octets = 128;
   bit rx_fifo_check = 1;

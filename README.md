@@ -210,8 +210,6 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   to cut through where the design's idle check is low. `tb_mgmt` fails when
   its random stream is shifted, with `TBL_ERR` set after a command the model
   expects to succeed. Neither is traced.
-- The testbench's receive MAC fails a test when `tready` stays low for more
-  than 42 cycles, while the specification now allows 50.
 - Time to close can read low in a cycle that a pending change cuts short or
   stretches, and an entry shorter than 32 cycles (after truncation by the
   cycle time) can delay the next change. Both limits are stated in
