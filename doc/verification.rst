@@ -956,6 +956,101 @@ that ``make mutants`` took before with four jobs. The whole table was not
 rerun after these rows were added, only the rows of ``ct``, ``stats`` and
 ``psfp``.
 
+Forwarding, management, commit and the time counter had one to three rows
+each, so they got four or five more (M110 to M127). We picked them by hand in
+logic whose function stays when these units are reworked for area, that is
+decisions, comparisons and counters, and each ``old`` text matches exactly one
+line of its file. They were run with ``dv/mutants/run.sh fwd commit``,
+``dv/mutants/run.sh mgmt commit`` and ``dv/mutants/run.sh time``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Module
+     - Fault
+     - First failure
+   * - M110
+     - ``bj_fwd_result``
+     - A broadcast DA follows its FDB entry
+     - Result differs from the model
+   * - M111
+     - ``bj_fwd_result``
+     - The ingress filter drops members instead of non-members
+     - Result differs from the model
+   * - M112
+     - ``bj_fwd_parse``
+     - A priority-tagged frame gets VID 0 instead of the PVID
+     - Result differs from the model
+   * - M113
+     - ``bj_fwd_pipeline``
+     - A known station asks to learn and a moved one does not
+     - Result differs from the model
+   * - M114
+     - ``bj_fwd_pipeline``
+     - VLAN index 4,096 is taken as in range
+     - Table response without ``err``
+   * - M115
+     - ``bj_mgmt_table``
+     - The FDB flush is refused and other flushes go to the bus
+     - Table request the model does not expect
+   * - M116
+     - ``bj_mgmt_table``
+     - Every finished command sets the error interrupt
+     - ``IRQ_STATUS`` differs from the model
+   * - M117
+     - ``bj_mgmt_axil``
+     - A refused write is answered OKAY
+     - Write response differs from the model
+   * - M118
+     - ``bj_mgmt_axil``
+     - A write whose address came first takes the address from the bus
+     - Write response differs from the model
+   * - M119
+     - ``bj_commit``
+     - A forwarding drop wins over a receive error
+     - Wrong drop cause
+   * - M120
+     - ``bj_commit``
+     - A frame refused on every port still learns
+     - Learn request the model does not expect
+   * - M121
+     - ``bj_commit_context``
+     - The pending count falls at the take instead of the retire
+     - Wrong pending count
+   * - M122
+     - ``bj_commit``
+     - A cut-through frame is counted again at its end record
+     - Second count of a cut-through frame
+   * - M123
+     - ``bj_time_counter``
+     - A negative step adds its seconds
+     - Time differs from the counter model
+   * - M124
+     - ``bj_time_counter``
+     - No fold for a double carry of the nanoseconds
+     - ``fold_in_range`` assertion
+   * - M125
+     - ``bj_time_counter``
+     - The linear rebuild is one shift short
+     - ``lin_tracks_time`` assertion
+   * - M126
+     - ``bj_time_counter``
+     - The linear copy ignores a step it follows
+     - ``lin_tracks_time`` assertion
+   * - M127
+     - ``bj_commit``
+     - The preemptable round-robin moves when an express frame is taken
+     - Round-robin order differs from the model
+
+The tests are ``tb_fwd_pipeline``, ``tb_mgmt``, ``tb_commit`` and
+``tb_time_gate``, and all eighteen rows are killed, so no new test was needed.
+Each run stops at a failed check or assertion in a cycle of its own, well
+inside the testbench watchdog, so none is killed by a build error or the
+900-second limit. Three of the time counter rows are caught by the counter's
+own assertions (M124 to M126). Whether the testbench's own checks would
+catch them with the assertions off was not tried.
+
 Proofs
 ------
 

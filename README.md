@@ -202,7 +202,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   `dv/mutants/waivers.txt`, four more than the two the requirements allow:
   M58 and M103, and four new rows with no killing case yet (M66 in the
   cut-through window, M83 in transmit read urgency, M91 and M92 in the gate
-  engine's calculator and walker).
+  engine's calculator and walker). The eighteen rows added later for
+  forwarding, management, commit and the time counter (M110 to M127) were
+  run by unit with `dv/mutants/run.sh` and are all killed.
 - Stream filtering: an identified frame whose own filter is disabled is not
   passed to a wildcard filter. A filter write takes 5 cycles. A flood on one
   meter commits at least 14 frames in 16 cycles.
