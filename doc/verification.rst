@@ -1048,8 +1048,11 @@ The tests are ``tb_fwd_pipeline``, ``tb_mgmt``, ``tb_commit`` and
 Each run stops at a failed check or assertion in a cycle of its own, well
 inside the testbench watchdog, so none is killed by a build error or the
 900-second limit. Three of the time counter rows are caught by the counter's
-own assertions (M124 to M126). Whether the testbench's own checks would
-catch them with the assertions off was not tried.
+own assertions (M124 to M126). We also built ``tb_time_gate`` for those
+three copies without ``BJ_ASSERT_ON`` and ran it at seed 1, and the
+testbench's own checks then kill each of them: M124 at the counter model one
+cycle later, M125 at a port hold and M126 at a stream gate tick that differ
+from the schedule model.
 
 Proofs
 ------
