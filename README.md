@@ -206,6 +206,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   gone, and M82 and M85 left the table because the transmit reader and
   adapter lines they changed are gone. Four waivers stand, two over the
   limit.
+  engine's calculator and walker). The eighteen rows added later for
+  forwarding, management, commit and the time counter (M110 to M127) were
+  run by unit with `dv/mutants/run.sh` and are all killed.
 - Stream filtering: an identified frame whose own filter is disabled is not
   passed to a wildcard filter. A filter write takes 5 cycles. A flood on one
   meter commits at least 14 frames in 16 cycles.
@@ -213,8 +216,6 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   to cut through where the design's idle check is low. `tb_mgmt` fails when
   its random stream is shifted, with `TBL_ERR` set after a command the model
   expects to succeed. Neither is traced.
-- The testbench's receive MAC fails a test when `tready` stays low for more
-  than 42 cycles, while the specification now allows 50.
 - Time to close can read low in a cycle that a pending change cuts short or
   stretches, and an entry shorter than 32 cycles (after truncation by the
   cycle time) can delay the next change. Both limits are stated in
