@@ -5,10 +5,11 @@ The engine holds the time counter and runs every gate control list of the
 switch: one list for each network port (eight gates, hold and release) and
 one for each of the 64 stream gates. Each list is a ``bj_gate_list`` with its
 own walkers. A port list has its own two RAM banks, and the stream gate lists
-keep theirs in four RAMs shared by 16 lists each. The lists share one
-sequential calculator for the change times and the roll-forward, five
-pipelined next-change calculators for the walkers, and one step controller
-that moves the counter and every schedule together. The rules seen from
+keep theirs in four RAMs shared by 16 lists each. The parameters of every
+list sit in shared RAMs behind one list controller (``bj_gate_params``). The
+lists share one sequential calculator for the change times and the
+roll-forward, five pipelined next-change calculators for the walkers, and one
+step controller that moves the counter and every schedule together. The rules seen from
 outside are in the "Scheduled traffic" section of ``doc/interface.rst``.
 
 .. code-block:: text
@@ -56,7 +57,7 @@ hold the new list and the admin copy reads as written. The copy takes one row
 a cycle when the read port is free. ``bj_gate_store`` holds the banks' read
 arbitration, the table access and the copy-back, ``bj_gate_hold`` the
 advance walker and the hold counts described below, and ``bj_gate_regs`` the
-list's register window with the admin parameters and the checks of a
+fields of the list's register window that it keeps in flops and the checks of a
 ``CONFIG_CHANGE`` write.
 
 A port list keeps its banks in two ``bj_ram_tp`` of its own, one read a
@@ -81,6 +82,57 @@ advance walker, swap entry read, close offset pass, copy-back, then table
 reads. Table writes, the pass and the copy-back never overlap, because the
 admin bank is locked for the latter two.
 
+Parameters
+----------
+
+The parameters of all 72 lists sit in four ``bj_ram_tp`` RAMs in
+``bj_gate_params``, which is their only user.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Rows
+     - Contents
+   * - Admin
+     - 72, one a list
+     - Cycle time, extension, base time and hold advance as written
+   * - Bank
+     - 144, one for each bank of a list
+     - The same fields as latched by a config change
+   * - Linear base
+     - 144
+     - Base time in linear nanoseconds, as found by the calculator
+   * - Change time
+     - 144, two a list
+     - Change time in seconds and nanoseconds, the row shown and the other one
+
+A list keeps in flops only what its walkers and gates read every cycle: the
+enable, admin gate states and length, the length, cycle time and extension of
+both banks, the bank select, the change time in schedule time, a step's staged
+restart and, for a port, the hold advance of both banks. Every RAM row has a
+valid flag that reset clears, and a row reads as zero until it is first
+written, as the registers did, so the RAMs need no clearing pass.
+
+A register access reads its list's admin row, operational bank row and shown
+change time row in its first cycle. In the second cycle the unit answers a
+read, or merges the written bytes into the admin row and writes the row back,
+which is also where a base time of 1e9 ns or more is refused. In that same
+cycle an accepted ``CONFIG_CHANGE`` copies the admin row into the pending
+bank's row, and the list latches the cycle time, extension and hold advance
+and starts its pass. The answer still comes two cycles after the request.
+Accesses are at least three cycles apart, so a read never meets the write of
+the access before it.
+
+The controller also serves the config change jobs, one list at a time in
+round robin. It reads the pending bank row when no register access needs the
+port and offers the job to the calculator. The answer's linear base goes to
+the bank's linear row and its change time to the change row not shown, and
+the list then shows that row. The step scan reads each active list's bank row
+(the pending one when a change is pending) in the same way. Its new change
+time also goes to the row not shown, and a list with a pending change shows
+it from the cycle that the counter moves.
+
 Config change
 -------------
 
@@ -92,12 +144,16 @@ A config change runs through these phases:
    * - Phase
      - Work
      - Cycles
+   * - Copy
+     - Admin parameters into the pending bank
+     - 1
    * - Pass
      - Close offsets, forward then backward over the admin list (ports only)
      - 4 per entry
    * - Math request
-     - Wait for the shared calculator, round-robin over the 72 lists
-     - up to 71 jobs
+     - Wait for the list controller, round-robin over the 72 lists, and the
+       read of the bank row
+     - up to 71 jobs and 3
    * - Math run
      - Base time to linear, roll-forward divide, change time back to seconds
      - 186
@@ -143,7 +199,8 @@ After every change, and whenever the list sets or moves its change time,
 the walker sends its running entry to a ``bj_gate_calc``. Port lists share
 one calculator for their 16 main and advance walkers, and each group of 16
 stream gates has its own. A calculator takes one job a cycle, round robin,
-and answers four cycles later with the natural end of the running cycle, the
+with the jobs that follow a change ahead of those that follow a new change
+time, and answers four cycles later with the natural end of the running cycle, the
 cycle end after a pending change, and the start of the following entry if it
 falls inside the cycle. The walker then reads that entry. With 16 clients a
 job waits at most 15 cycles, so the next entry is ready about 22 cycles after
@@ -164,8 +221,12 @@ cannot wait for the calculator, and the walker arms the cycle slot itself:
 
 When the change time is set or moved while a job is in flight, the walker
 keeps the entry part of the answer, arms its own cycle end in the meantime,
-and asks again for the cycle part. A step therefore does not delay the next
-entry of every list.
+and asks again for the cycle part. After a step all 16 clients of a
+calculator ask in the same cycle. Those jobs only place a change that is at
+least the setup lead away, so they wait behind the jobs after a change, and
+a list whose entry changes during the burst still has its next entry ready
+in time.
+
 Hold and release
 ----------------
 

@@ -22,3 +22,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_time_gate.sv" -match "*'ttc'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_gate_math.sv" -match "*'job_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_gate_math.sv" -match "*'quotient_q'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/time/bj_gate_ttc.sv" -match "*'nxt_row_i'*"
+// The list controller takes the arbiter's index and leaves its one-hot grant open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/time/bj_gate_params.sv"

@@ -3,7 +3,9 @@
 `include "bj_assert.svh"
 
 // Walkers ask for a job after every change and when a change time is set or
-// moved. We take one job a cycle, round robin, and answer four cycles later
+// moved. We take one job a cycle, round robin with the jobs after a change
+// first, so that a burst of new change times (every list after a step) does
+// not hold back the next entries of the lists, and answer four cycles later
 // with the end of the running cycle, whether a pending change cuts it or
 // follows it within one increment, and the start of the next entry when it
 // falls inside the cycle. The answer is
@@ -18,6 +20,7 @@ module bj_gate_calc
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  logic         [CLIENTS-1:0]         req_i,
+    input  logic         [CLIENTS-1:0]         urgent_i,
     input  bj_calc_job_t [CLIENTS-1:0]         job_i,
     output logic         [CLIENTS-1:0]         gnt_o,
     output logic                               rsp_valid_o,
@@ -27,6 +30,8 @@ module bj_gate_calc
 
   logic [ClientW-1:0] pick;
   logic any;
+  logic [CLIENTS-1:0] urgent;
+  logic [CLIENTS-1:0] offer;
 
   // Stage 1: the job taken
   logic job_valid_q;
@@ -62,12 +67,15 @@ module bj_gate_calc
   bj_calc_rsp_t rsp_q;
   logic cut;
 
+  assign urgent = req_i & urgent_i;
+  assign offer = urgent != '0 ? urgent : req_i;
+
   bj_rr_arb #(
       .N(CLIENTS)
   ) u_arb (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (req_i),
+      .req_i  (offer),
       .take_i (any),
       .gnt_o  (gnt_o),
       .idx_o  (pick),

@@ -4,11 +4,12 @@
 
 // The list keeps its admin and operational copies in two banks (bj_gate_store)
 // and flips between them at each swap, then copies the new list back so that
-// the admin copy reads as it was written. A config change runs the close
-// offset passes (port lists), asks the shared calculator for the change time
-// and hands it to the walkers. Port lists add the hold walker (bj_gate_hold)
-// and a time to close unit. The register window is in bj_gate_regs. Stream
-// gate lists keep their banks in a RAM shared with other lists (SHARED).
+// the admin copy reads as it was written. Its parameters sit in the shared
+// parameter RAMs (bj_gate_params), which copy them into the pending bank when
+// a config change is accepted, and the list keeps only what its walkers read.
+// It then runs the close offset passes (port lists), waits for the change time
+// from the calculator and hands it to the walkers. Port lists add the hold
+// walker (bj_gate_hold) and a time to close unit.
 module bj_gate_list
   import bj_pkg::*;
   import bj_gate_pkg::*;
@@ -27,7 +28,6 @@ module bj_gate_list
     input  logic                                          rst_ni,
     input  bj_lin_t                                       ahead_i,
     input  logic             [      INC_W-1:0]            inc_i,
-    input  logic             [           31:0]            lead_i,
     // Registers and table
     input  bj_list_reg_req_t                              reg_req_i,
     output logic             [           31:0]            reg_rdata_o,
@@ -36,16 +36,24 @@ module bj_gate_list
     output logic                                          tbl_done_o,
     output logic                                          tbl_err_o,
     output logic             [           63:0]            tbl_rdata_o,
-    // Calculator
+    // Parameter RAMs and calculator
+    output logic                                          oper_sel_o,
+    output logic                                          change_sel_o,
+    output logic                                          copy_req_o,
+    input  logic                                          copy_done_i,
+    input  bj_gate_admin_t                                copy_i,
+    input  logic                                          cycle_we_i,
+    input  logic                                          cycle_zero_i,
     output logic                                          math_req_o,
-    output bj_math_req_t                                  math_job_o,
     input  logic                                          math_gnt_i,
     input  logic                                          math_done_i,
     input  logic                                          step_done_i,
     input  bj_math_rsp_t                                  math_rsp_i,
-    output bj_list_sched_t                                sched_o,
+    output logic                                          active_o,
+    output logic                                          pending_o,
     // Next-change calculators, main walker first
     output logic             [    Walkers-1:0]            calc_req_o,
+    output logic             [    Walkers-1:0]            calc_urgent_o,
     output bj_calc_job_t     [    Walkers-1:0]            calc_job_o,
     input  logic             [    Walkers-1:0]            calc_gnt_i,
     input  logic             [    Walkers-1:0]            calc_rsp_valid_i,
@@ -82,30 +90,19 @@ module bj_gate_list
 
   typedef enum logic [2:0] {
     PhaseIdle,
+    PhaseCopy,
     PhasePass,
     PhaseMathReq,
     PhaseMathRun,
     PhasePend
   } phase_e;
 
-  typedef struct packed {
-    logic [LenW-1:0]  len;
-    logic [31:0]      cycle;
-    logic [31:0]      ext;
-    logic [NS_W-1:0]  base_ns;
-    logic [SEC_W-1:0] base_sec;
-    bj_lin_t          base_lin;
-    logic [30:0]      advance;
-  } params_t;
-
   // Control and parameters
   logic enable_q;
   logic [StateW-1:0] admin_states_q;
   logic [LenW-1:0] admin_len;
-  bj_gate_admin_t admin_fields;
-  params_t admin_q;
-  params_t pend_q;
-  params_t oper_q;
+  logic [30:0] pend_advance_q;
+  logic [30:0] oper_advance_q;
   phase_e phase_q;
   logic cancel_q;
   logic self_pend_q;
@@ -116,12 +113,11 @@ module bj_gate_list
   logic [1:0][31:0] bank_ext_q;
   bj_lin_t cct_q;
   bj_lin_t cct_advance_q;
-  logic [NS_W-1:0] change_ns_q;
-  logic [SEC_W-1:0] change_sec_q;
+  logic change_sel_q;
   logic config_err_q;
   logic [1:0] resched_q;
   logic step_have_q;
-  bj_math_rsp_t step_rsp_q;
+  bj_lin_t step_cct_q;
   logic change_done_q;
   logic config_err_evt_q;
 
@@ -187,7 +183,6 @@ module bj_gate_list
   logic ctrl_accept;
   logic ctrl_bad;
   logic err_clear;
-  bj_gate_admin_t oper_fields;
   logic [GATE_STATUS_W-1:0] status_word;
 
   assign status_word = {
@@ -198,23 +193,6 @@ module bj_gate_list
     main_running,
     phase_q != PhaseIdle && !cancel_q
   };
-
-  always_comb begin
-    admin_q          = '0;
-    admin_q.len      = admin_len;
-    admin_q.cycle    = admin_fields.cycle;
-    admin_q.ext      = admin_fields.ext;
-    admin_q.base_ns  = admin_fields.base_ns;
-    admin_q.base_sec = admin_fields.base_sec;
-    admin_q.advance  = admin_fields.advance;
-
-    oper_fields          = '0;
-    oper_fields.cycle    = oper_q.cycle;
-    oper_fields.ext      = oper_q.ext;
-    oper_fields.base_ns  = oper_q.base_ns;
-    oper_fields.base_sec = oper_q.base_sec;
-    oper_fields.advance  = oper_q.advance;
-  end
 
   bj_gate_regs #(
       .PORT   (PORT),
@@ -230,16 +208,14 @@ module bj_gate_list
       .enable_o      (enable_q),
       .admin_states_o(admin_states_q),
       .admin_len_o   (admin_len),
-      .admin_o       (admin_fields),
+      .cycle_we_i    (cycle_we_i),
+      .cycle_zero_i  (cycle_zero_i),
       .request_o     (ctrl_accept),
       .request_bad_o (ctrl_bad),
       .err_clear_o   (err_clear),
       .status_i      (status_word),
       .oper_states_i (state_q),
-      .oper_len_i    (oper_q.len),
-      .oper_i        (oper_fields),
-      .change_ns_i   (change_ns_q),
-      .change_sec_i  (change_sec_q),
+      .oper_len_i    (bank_len_q[oper_sel_q]),
       .oper_entry_i  (main_idx)
   );
 
@@ -250,20 +226,19 @@ module bj_gate_list
       cancel_q          <= 1'b0;
       self_pend_q       <= 1'b0;
       advance_swapped_q <= 1'b0;
-      pend_q            <= '0;
-      oper_q            <= '0;
+      pend_advance_q    <= '0;
+      oper_advance_q    <= '0;
       oper_sel_q        <= 1'b0;
       bank_len_q        <= '0;
       bank_cycle_q      <= '0;
       bank_ext_q        <= '0;
       cct_q             <= '0;
       cct_advance_q     <= '0;
-      change_ns_q       <= '0;
-      change_sec_q      <= '0;
+      change_sel_q      <= 1'b0;
       config_err_q      <= 1'b0;
       resched_q         <= '0;
       step_have_q       <= 1'b0;
-      step_rsp_q        <= '0;
+      step_cct_q        <= '0;
       change_done_q     <= 1'b0;
       config_err_evt_q  <= 1'b0;
     end else begin
@@ -271,7 +246,7 @@ module bj_gate_list
       config_err_evt_q <= 1'b0;
       resched_q <= {resched_q[0], 1'b0};
       cct_advance_q <= cct_q -
-          (self_pend_q ? bj_lin_t'(oper_q.advance) : bj_lin_t'(pend_q.advance));
+          (self_pend_q ? bj_lin_t'(oper_advance_q) : bj_lin_t'(pend_advance_q));
 
       if (err_clear) config_err_q <= 1'b0;
 
@@ -281,24 +256,29 @@ module bj_gate_list
           config_err_q     <= 1'b1;
           config_err_evt_q <= 1'b1;
         end else begin
-          pend_q <= admin_q;
-          phase_q <= PORT ? PhasePass : PhaseMathReq;
-          bank_len_q[!oper_sel_q] <= admin_q.len;
-          bank_cycle_q[!oper_sel_q] <= admin_q.cycle;
-          bank_ext_q[!oper_sel_q] <= admin_q.ext;
+          phase_q <= PhaseCopy;
         end
       end
 
+      // The parameter RAMs answer with the admin parameters in the next cycle
+      if (copy_done_i) begin
+        if (PORT) pend_advance_q <= copy_i.advance;
+        bank_len_q[!oper_sel_q]   <= admin_len;
+        bank_cycle_q[!oper_sel_q] <= copy_i.cycle;
+        bank_ext_q[!oper_sel_q]   <= copy_i.ext;
+      end
+
       unique case (phase_q)
+        PhaseCopy: begin
+          if (copy_done_i) phase_q <= cancel_q ? PhaseIdle : PORT ? PhasePass : PhaseMathReq;
+        end
         PhasePass:    if (pass_done) phase_q <= cancel_q ? PhaseIdle : PhaseMathReq;
         PhaseMathReq: if (math_gnt_i) phase_q <= PhaseMathRun;
         PhaseMathRun: begin
           if (math_done_i) begin
             phase_q         <= cancel_q ? PhaseIdle : PhasePend;
             cct_q           <= math_rsp_i.start_sched;
-            change_ns_q     <= math_rsp_i.start_ns;
-            change_sec_q    <= math_rsp_i.start_sec;
-            pend_q.base_lin <= math_rsp_i.base_lin;
+            change_sel_q    <= !change_sel_q;
             self_pend_q     <= 1'b0;
             resched_q[0]    <= 1'b1;
           end
@@ -311,18 +291,18 @@ module bj_gate_list
         phase_q  <= PhaseIdle;
       end
 
-      // Step: the result is staged and taken in the cycle the counter moves
+      // Step: the result is staged and taken in the cycle the counter moves.
+      // Its change time waits in the unseen change row until then.
       if (step_done_i) begin
         step_have_q <= 1'b1;
-        step_rsp_q  <= math_rsp_i;
+        step_cct_q  <= math_rsp_i.start_sched;
       end
       if (shift_i && step_have_q) begin
         step_have_q  <= 1'b0;
-        cct_q        <= step_rsp_q.start_sched;
+        cct_q        <= step_cct_q;
         resched_q[0] <= 1'b1;
         if (phase_q == PhasePend) begin
-          change_ns_q  <= step_rsp_q.start_ns;
-          change_sec_q <= step_rsp_q.start_sec;
+          change_sel_q <= !change_sel_q;
         end else begin
           self_pend_q <= 1'b1;
         end
@@ -334,10 +314,10 @@ module bj_gate_list
         advance_swapped_q <= 1'b0;
         self_pend_q       <= 1'b0;
         if (!self_pend_q) begin
-          phase_q       <= PhaseIdle;
-          oper_sel_q    <= !oper_sel_q;
-          oper_q        <= pend_q;
-          change_done_q <= 1'b1;
+          phase_q        <= PhaseIdle;
+          oper_sel_q     <= !oper_sel_q;
+          oper_advance_q <= pend_advance_q;
+          change_done_q  <= 1'b1;
         end
       end
 
@@ -346,8 +326,11 @@ module bj_gate_list
         self_pend_q       <= 1'b0;
         advance_swapped_q <= 1'b0;
         step_have_q       <= 1'b0;
-        if (phase_q == PhasePass || phase_q == PhaseMathRun) cancel_q <= 1'b1;
-        else phase_q <= PhaseIdle;
+        if (phase_q == PhaseCopy || phase_q == PhasePass || phase_q == PhaseMathRun) begin
+          cancel_q <= 1'b1;
+        end else begin
+          phase_q <= PhaseIdle;
+        end
         if (set_stop_i) begin
           config_err_q     <= 1'b1;
           config_err_evt_q <= 1'b1;
@@ -356,37 +339,15 @@ module bj_gate_list
     end
   end
 
-  assign pass_start = ctrl_accept && !ctrl_bad && PORT;
+  assign pass_start = copy_done_i && PORT;
 
-  // Calculator jobs
-  always_comb begin
-    math_req_o = phase_q == PhaseMathReq && !cancel_q;
-    math_job_o = '0;
-    math_job_o.conv = 1'b1;
-    math_job_o.roll = 1'b1;
-    math_job_o.secns = 1'b1;
-    math_job_o.ref_now = 1'b1;
-    math_job_o.base_sec = pend_q.base_sec;
-    math_job_o.base_ns = pend_q.base_ns;
-    math_job_o.cycle = pend_q.cycle;
-    math_job_o.offset = bj_lin_t'(lead_i) + bj_lin_t'(pend_q.advance);
-
-    sched_o.active = enable_q && (main_running || phase_q == PhasePend) && !cancel_q;
-    sched_o.pending = phase_q == PhasePend;
-    if (phase_q == PhasePend) begin
-      sched_o.base_sec = pend_q.base_sec;
-      sched_o.base_ns  = pend_q.base_ns;
-      sched_o.base_lin = pend_q.base_lin;
-      sched_o.cycle    = pend_q.cycle;
-      sched_o.advance  = 32'(pend_q.advance);
-    end else begin
-      sched_o.base_sec = oper_q.base_sec;
-      sched_o.base_ns  = oper_q.base_ns;
-      sched_o.base_lin = oper_q.base_lin;
-      sched_o.cycle    = oper_q.cycle;
-      sched_o.advance  = 32'(oper_q.advance);
-    end
-  end
+  // Calculator and step scan
+  assign math_req_o   = phase_q == PhaseMathReq && !cancel_q;
+  assign active_o     = enable_q && (main_running || phase_q == PhasePend) && !cancel_q;
+  assign pending_o    = phase_q == PhasePend;
+  assign copy_req_o   = ctrl_accept && !ctrl_bad;
+  assign oper_sel_o   = oper_sel_q;
+  assign change_sel_o = change_sel_q;
 
   // Entry 0 of the pending bank, kept ready for the swap comparators
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -478,6 +439,7 @@ module bj_gate_list
       .rd_gnt_i        (rd_gnt[RdMain]),
       .rdata_i         (ram_rdata),
       .calc_req_o      (calc_req_o[0]),
+      .calc_urgent_o   (calc_urgent_o[0]),
       .calc_job_o      (calc_job_o[0]),
       .calc_gnt_i      (calc_gnt_i[0]),
       .calc_rsp_valid_i(calc_rsp_valid_i[0]),
@@ -553,6 +515,7 @@ module bj_gate_list
         .rd_gnt_i        (rd_gnt[RdAdvance]),
         .rdata_i         (advance_rdata),
         .calc_req_o      (calc_req_o[Walkers-1]),
+        .calc_urgent_o   (calc_urgent_o[Walkers-1]),
         .calc_job_o      (calc_job_o[Walkers-1]),
         .calc_gnt_i      (calc_gnt_i[Walkers-1]),
         .calc_rsp_valid_i(calc_rsp_valid_i[Walkers-1]),
@@ -576,8 +539,8 @@ module bj_gate_list
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
         .start_i      (pass_start),
-        .len_i        (admin_q.len),
-        .cycle_i      (admin_q.cycle),
+        .len_i        (admin_len),
+        .cycle_i      (copy_i.cycle),
         .rd_req_o     (rd_req[RdPass]),
         .rd_idx_o     (rd_idx[RdPass]),
         .rd_gnt_i     (rd_gnt[RdPass]),

@@ -43,7 +43,8 @@ package bj_gate_pkg;
     logic [INTERVAL_W-1:0] interval;
   } bj_sgate_row_t;
 
-  // Admin parameters of a list as written, also kept for the running list
+  // Parameters of a list as written, and as latched for its pending and
+  // operational copies
   typedef struct packed {
     logic [31:0]      cycle;
     logic [31:0]      ext;
@@ -96,10 +97,8 @@ package bj_gate_pkg;
     logic [NS_W-1:0]  start_ns;
   } bj_math_rsp_t;
 
-  // What a list shows the step controller and the calculator
+  // Schedule of one list as the step scan reads it from the bank RAM
   typedef struct packed {
-    logic             active;
-    logic             pending;
     logic [SEC_W-1:0] base_sec;
     logic [NS_W-1:0]  base_ns;
     bj_lin_t          base_lin;

@@ -2,6 +2,9 @@
 
 `include "bj_assert.svh"
 
+// The list keeps the fields that it needs every cycle. The cycle times, base
+// times, hold advance and change times sit in the shared parameter RAMs
+// (bj_gate_params), which answer those offsets.
 module bj_gate_regs
   import bj_pkg::*;
   import bj_gate_pkg::*;
@@ -23,7 +26,8 @@ module bj_gate_regs
     output logic                                    enable_o,
     output logic             [StateW-1:0]           admin_states_o,
     output logic             [  LenW-1:0]           admin_len_o,
-    output bj_gate_admin_t                          admin_o,
+    input  logic                                    cycle_we_i,
+    input  logic                                    cycle_zero_i,
     output logic                                    request_o,
     output logic                                    request_bad_o,
     output logic                                    err_clear_o,
@@ -31,9 +35,6 @@ module bj_gate_regs
     input  logic             [GATE_STATUS_W-1:0]    status_i,
     input  logic             [StateW-1:0]           oper_states_i,
     input  logic             [  LenW-1:0]           oper_len_i,
-    input  bj_gate_admin_t                          oper_i,
-    input  logic             [  NS_W-1:0]           change_ns_i,
-    input  logic             [ SEC_W-1:0]           change_sec_i,
     input  logic             [  IdxW-1:0]           oper_entry_i
 );
 
@@ -49,21 +50,14 @@ module bj_gate_regs
   localparam int RegStatus = 8;
   localparam int RegOperStates = 9;
   localparam int RegOperLength = 10;
-  localparam int RegOperCycle = 11;
-  localparam int RegChangeNs = 12;
-  localparam int RegChangeSecLo = 13;
   localparam int RegChangeSecHi = 14;
   localparam int RegHoldAdvance = 15;
-  localparam int RegOperExt = 16;
-  localparam int RegOperBaseNs = 17;
-  localparam int RegOperBaseSecLo = 18;
-  localparam int RegOperBaseSecHi = 19;
   localparam int RegOperEntry = 20;
 
   logic enable_q;
   logic [StateW-1:0] admin_states_q;
   logic [LenW-1:0] admin_len_q;
-  bj_gate_admin_t admin_q;
+  logic cycle_zero_q;
   logic [31:0] reg_rdata_q;
   logic reg_err_q;
 
@@ -78,7 +72,6 @@ module bj_gate_regs
   logic [31:0] ctrl_new;
   logic ctrl_request;
   logic ctrl_refused;
-  logic base_ns_bad;
   logic wr_known;
 
   assign reg_wr = reg_req_i.wr;
@@ -86,16 +79,14 @@ module bj_gate_regs
   assign ctrl_request = reg_wr && reg_req_i.offset == REG_OFFSET_W'(RegCtrl) && ctrl_new[1] &&
       ctrl_new[0];
   assign ctrl_refused = ctrl_request && (locked_i || !init_done_i);
-  assign base_ns_bad = merge(admin_q.base_ns, reg_req_i) >= NS_PER_SEC;
 
   always_comb begin
     wr_known = 1'b1;
     unique case (32'(reg_req_i.offset))
       RegCtrl: wr_known = !ctrl_refused;
-      RegAdminStates, RegAdminLength, RegAdminCycle, RegAdminExt, RegAdminBaseSecLo,
-          RegAdminBaseSecHi, RegStatus:
+      RegAdminStates, RegAdminLength, RegAdminCycle, RegAdminExt, RegAdminBaseNs,
+          RegAdminBaseSecLo, RegAdminBaseSecHi, RegStatus:
       wr_known = 1'b1;
-      RegAdminBaseNs: wr_known = !base_ns_bad;
       RegHoldAdvance: wr_known = PORT;
       default: wr_known = 1'b0;
     endcase
@@ -107,31 +98,27 @@ module bj_gate_regs
       enable_q       <= 1'b0;
       admin_states_q <= StateW'(admin_states_reset(PORT));
       admin_len_q    <= '0;
-      admin_q        <= '0;
     end else if (reg_wr && wr_known) begin
       unique case (32'(reg_req_i.offset))
         RegCtrl: enable_q <= ctrl_new[0];
         RegAdminStates: admin_states_q <= StateW'(merge(32'(admin_states_q), reg_req_i));
         RegAdminLength: admin_len_q <= LenW'(merge(32'(admin_len_q), reg_req_i));
-        RegAdminCycle: admin_q.cycle <= merge(admin_q.cycle, reg_req_i);
-        RegAdminExt: admin_q.ext <= merge(admin_q.ext, reg_req_i);
-        RegAdminBaseNs: admin_q.base_ns <= merge(admin_q.base_ns, reg_req_i);
-        RegAdminBaseSecLo: admin_q.base_sec[31:0] <= merge(admin_q.base_sec[31:0], reg_req_i);
-        RegAdminBaseSecHi: begin
-          admin_q.base_sec[SEC_W-1:32] <= 16'(merge(32'(admin_q.base_sec[SEC_W-1:32]), reg_req_i));
-        end
-        RegHoldAdvance: admin_q.advance <= 31'(merge(32'(admin_q.advance), reg_req_i));
         default: ;
       endcase
     end
   end
 
+  // The cycle time is merged in the parameter RAM a cycle after its write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) cycle_zero_q <= 1'b1;
+    else if (cycle_we_i) cycle_zero_q <= cycle_zero_i;
+  end
+
   assign enable_o       = enable_q;
   assign admin_states_o = admin_states_q;
   assign admin_len_o    = admin_len_q;
-  assign admin_o        = admin_q;
   assign request_o      = ctrl_request && !ctrl_refused;
-  assign request_bad_o  = admin_len_q == '0 || 32'(admin_len_q) > ENTRIES || admin_q.cycle == '0;
+  assign request_bad_o  = admin_len_q == '0 || 32'(admin_len_q) > ENTRIES || cycle_zero_q;
   assign err_clear_o    = reg_wr && 32'(reg_req_i.offset) == RegStatus && reg_req_i.strb[0] &&
       reg_req_i.wdata[2];
 
@@ -144,23 +131,9 @@ module bj_gate_regs
       RegCtrl: rd_word = {31'd0, enable_q};
       RegAdminStates: rd_word = 32'(admin_states_q);
       RegAdminLength: rd_word = 32'(admin_len_q);
-      RegAdminCycle: rd_word = admin_q.cycle;
-      RegAdminExt: rd_word = admin_q.ext;
-      RegAdminBaseNs: rd_word = admin_q.base_ns;
-      RegAdminBaseSecLo: rd_word = admin_q.base_sec[31:0];
-      RegAdminBaseSecHi: rd_word = 32'(admin_q.base_sec[SEC_W-1:32]);
       RegStatus: rd_word = 32'(status_i);
       RegOperStates: rd_word = 32'(oper_states_i);
       RegOperLength: rd_word = 32'(oper_len_i);
-      RegOperCycle: rd_word = oper_i.cycle;
-      RegChangeNs: rd_word = change_ns_i;
-      RegChangeSecLo: rd_word = change_sec_i[31:0];
-      RegChangeSecHi: rd_word = 32'(change_sec_i[SEC_W-1:32]);
-      RegHoldAdvance: rd_word = 32'(admin_q.advance);
-      RegOperExt: rd_word = oper_i.ext;
-      RegOperBaseNs: rd_word = oper_i.base_ns;
-      RegOperBaseSecLo: rd_word = oper_i.base_sec[31:0];
-      RegOperBaseSecHi: rd_word = 32'(oper_i.base_sec[SEC_W-1:32]);
       RegOperEntry: rd_word = 32'(oper_entry_i);
       default: rd_word = '0;
     endcase

@@ -2,10 +2,11 @@
 
 `include "bj_assert.svh"
 
-// Lists take turns on the calculator for their config changes. A time step
-// while any list is active is armed instead of passed on. We convert it to
-// nanoseconds, find every active list's new cycle start in the new time base
-// one list at a time, then hand the step to the counter. The lists keep their
+// Config change jobs come from the list controller (bj_gate_params) one at a
+// time. A time step while any list is active is armed instead of passed on.
+// We convert it to nanoseconds, read every active list's schedule from the
+// parameter RAMs and find its new cycle start in the new time base one list at
+// a time, then hand the step to the counter. The lists keep their
 // times in schedule time, which the step does not move, and take their
 // restarts in the cycle the counter moves.
 module bj_gate_step
@@ -22,24 +23,32 @@ module bj_gate_step
     input  logic                           lin_valid_i,
     input  bj_lin_t                        sched_time_i,
     input  logic           [         31:0] lead_i,
-    input  logic           [NUM_LISTS-1:0] math_req_i,
-    input  bj_math_req_t   [NUM_LISTS-1:0] math_job_i,
-    output logic           [NUM_LISTS-1:0] math_gnt_o,
-    output logic           [NUM_LISTS-1:0] math_done_o,
+    input  logic                           job_req_i,
+    input  bj_math_req_t                   job_i,
+    output logic                           job_gnt_o,
+    output logic                           job_done_o,
     output logic           [NUM_LISTS-1:0] step_done_o,
+    output logic                           scan_done_o,
+    output logic           [   LIST_W-1:0] scan_list_o,
     output bj_math_rsp_t                   math_rsp_o,
-    input  bj_list_sched_t [NUM_LISTS-1:0] sched_i,
+    input  logic           [NUM_LISTS-1:0] active_i,
+    input  logic           [NUM_LISTS-1:0] pending_i,
+    output logic                           sched_req_o,
+    input  logic                           sched_valid_i,
+    input  bj_list_sched_t                 sched_i,
     output logic                           shift_o,
     output logic                           set_stop_o,
     output logic                           armed_o,
     output logic                           step_err_o
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StepIdle,
     StepWaitMath,
     StepConv,
     StepScan,
+    StepFetch,
+    StepIssue,
     StepRun,
     StepApply,
     StepShift
@@ -53,8 +62,8 @@ module bj_gate_step
   bj_lin_t arm_lin_q;
   logic [LIST_W:0] scan_q;
   logic owner_step_q;
-  logic [LIST_W-1:0] owner_q;
   logic step_err_q;
+  bj_list_sched_t sched_q;
   bj_lin_t sched_off_q;
 
   logic any_active;
@@ -64,19 +73,14 @@ module bj_gate_step
   bj_math_req_t math_req;
   logic math_done;
   bj_math_rsp_t math_rsp;
-  logic [NUM_LISTS-1:0] list_gnt;
-  logic [LIST_W-1:0] list_idx;
-  logic list_valid;
   logic list_take;
-  bj_list_sched_t scan_sched;
+  logic [2**LIST_W-1:0] active_all;
+  logic scan_active;
 
-  always_comb begin
-    any_active = 1'b0;
-    for (int l = 0; l < NUM_LISTS; l++) any_active |= sched_i[l].active;
-  end
-
+  assign any_active = active_i != '0;
   assign arm = state_q == StepIdle && ctl_i.step && !ctl_i.set && any_active;
-  assign scan_sched = sched_i[scan_q[LIST_W-1:0]];
+  assign active_all = (2 ** LIST_W)'(active_i);
+  assign scan_active = scan_q < (LIST_W + 1)'(NUM_LISTS) && active_all[scan_q[LIST_W-1:0]];
 
   // Counter control: armed steps are held back and sent at the end
   always_comb begin
@@ -93,21 +97,9 @@ module bj_gate_step
     end
   end
 
-  // Calculator arbitration
-  bj_rr_arb #(
-      .N(NUM_LISTS)
-  ) u_arb (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (math_req_i),
-      .take_i (list_take),
-      .gnt_o  (list_gnt),
-      .idx_o  (list_idx),
-      .valid_o(list_valid)
-  );
-
-  assign list_take  = list_valid && math_ready && state_q == StepIdle && !arm;
-  assign math_gnt_o = list_take ? list_gnt : '0;
+  // Config change jobs wait while a step is armed
+  assign list_take = job_req_i && math_ready && state_q == StepIdle && !arm;
+  assign job_gnt_o = list_take;
 
   always_comb begin
     math_valid = 1'b0;
@@ -117,20 +109,19 @@ module bj_gate_step
       math_req.conv     = 1'b1;
       math_req.base_sec = step_sec_q;
       math_req.base_ns  = step_ns_q;
-    end else if (state_q == StepScan && math_ready && scan_q < (LIST_W + 1)'(NUM_LISTS) &&
-                 scan_sched.active) begin
+    end else if (state_q == StepIssue && math_ready && scan_active) begin
       math_valid        = 1'b1;
       math_req.roll     = 1'b1;
-      math_req.secns    = scan_sched.pending;
-      math_req.base_sec = scan_sched.base_sec;
-      math_req.base_ns  = scan_sched.base_ns;
-      math_req.base_lin = scan_sched.base_lin;
-      math_req.cycle    = scan_sched.cycle;
+      math_req.secns    = pending_i[scan_q[LIST_W-1:0]];
+      math_req.base_sec = sched_q.base_sec;
+      math_req.base_ns  = sched_q.base_ns;
+      math_req.base_lin = sched_q.base_lin;
+      math_req.cycle    = sched_q.cycle;
       math_req.ref_lin  = arm_lin_q + delta_q;
-      math_req.offset   = STEP_MARGIN_NS + bj_lin_t'(lead_i) + bj_lin_t'(scan_sched.advance);
+      math_req.offset   = STEP_MARGIN_NS + bj_lin_t'(lead_i) + bj_lin_t'(sched_q.advance);
     end else if (list_take) begin
       math_valid = 1'b1;
-      math_req   = math_job_i[list_idx];
+      math_req   = job_i;
     end
   end
 
@@ -146,11 +137,14 @@ module bj_gate_step
       .rsp_o      (math_rsp)
   );
 
+  assign job_done_o  = math_done && !owner_step_q;
+  assign scan_done_o = math_done && state_q == StepRun;
+  assign scan_list_o = scan_q[LIST_W-1:0];
+  assign sched_req_o = state_q == StepScan && scan_active;
+
   always_comb begin
-    math_done_o = '0;
     step_done_o = '0;
-    if (math_done && !owner_step_q) math_done_o[owner_q] = 1'b1;
-    if (math_done && state_q == StepRun) step_done_o[scan_q[LIST_W-1:0]] = 1'b1;
+    step_done_o[scan_q[LIST_W-1:0]] = scan_done_o;
   end
 
   // Change times go to the lists in schedule time, which a step does not move.
@@ -173,15 +167,14 @@ module bj_gate_step
       arm_lin_q    <= '0;
       scan_q       <= '0;
       owner_step_q <= 1'b0;
-      owner_q      <= '0;
       step_err_q   <= 1'b0;
+      sched_q      <= '0;
       sched_off_q  <= '0;
     end else begin
       sched_off_q <= lin_i - sched_time_i;
       step_err_q <= state_q != StepIdle && ctl_i.step && !ctl_i.set;
       if (list_take) begin
         owner_step_q <= 1'b0;
-        owner_q      <= list_idx;
       end else if (math_valid) begin
         owner_step_q <= 1'b1;
       end
@@ -207,8 +200,22 @@ module bj_gate_step
         StepScan: begin
           if (scan_q == (LIST_W + 1)'(NUM_LISTS)) begin
             state_q <= StepApply;
-          end else if (!scan_sched.active) begin
+          end else if (!scan_active) begin
             scan_q <= scan_q + 1'b1;
+          end else begin
+            state_q <= StepFetch;
+          end
+        end
+        StepFetch: begin
+          if (sched_valid_i) begin
+            sched_q <= sched_i;
+            state_q <= StepIssue;
+          end
+        end
+        StepIssue: begin
+          if (!scan_active) begin
+            scan_q  <= scan_q + 1'b1;
+            state_q <= StepScan;
           end else if (math_ready) begin
             state_q <= StepRun;
           end
@@ -235,8 +242,7 @@ module bj_gate_step
   assign step_err_o  = step_err_q;
 
   // Assertions
-  `BJ_ASSERT(one_grant, $onehot0(math_gnt_o))
-  `BJ_ASSERT(grant_needs_request, (math_gnt_o & ~math_req_i) == '0)
+  `BJ_ASSERT(grant_needs_request, job_gnt_o |-> job_req_i)
   `BJ_ASSERT(lin_valid_while_armed, state_q != StepIdle |-> lin_valid_i)
   `BJ_ASSERT(shift_follows_apply, state_q == StepApply && !ctl_i.set |=> shift_o)
   `BJ_ASSERT_KNOWN(state_known, state_q)

@@ -38,6 +38,7 @@ module bj_gate_walker
     input  logic                                rd_gnt_i,
     input  logic         [      1:0][WIDTH-1:0] rdata_i,
     output logic                                calc_req_o,
+    output logic                                calc_urgent_o,
     output bj_calc_job_t                        calc_job_o,
     input  logic                                calc_gnt_i,
     input  logic                                calc_rsp_valid_i,
@@ -87,6 +88,7 @@ module bj_gate_walker
 
   // Calculator
   logic job_want_q;
+  logic job_urgent_q;
   logic job_busy_q;
   logic job_redo_q;
 
@@ -148,7 +150,10 @@ module bj_gate_walker
     calc_job_o.last      = last;
   end
 
-  assign calc_req_o = job_want_q && !job_busy_q && running_q && !stop_i;
+  // A job after a change is urgent, since the next entry may start 32 cycles
+  // later
+  assign calc_req_o    = job_want_q && !job_busy_q && running_q && !stop_i;
+  assign calc_urgent_o = job_urgent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,12 +173,14 @@ module bj_gate_walker
       slot_time_q    <= '0;
       row0_q         <= '0;
       job_want_q     <= 1'b0;
+      job_urgent_q   <= 1'b0;
       job_busy_q     <= 1'b0;
       job_redo_q     <= 1'b0;
     end else begin
       if (calc_gnt_i) begin
-        job_want_q <= 1'b0;
-        job_busy_q <= 1'b1;
+        job_want_q   <= 1'b0;
+        job_urgent_q <= 1'b0;
+        job_busy_q   <= 1'b1;
       end
       if (calc_rsp_valid_i) job_busy_q <= 1'b0;
 
@@ -205,6 +212,7 @@ module bj_gate_walker
         next_q       <= NextNone;
         slot_valid_q <= 1'b0;
         job_want_q   <= 1'b0;
+        job_urgent_q <= 1'b0;
         job_redo_q   <= 1'b0;
       end else if (fire_slot) begin
         // A cycle start wins over a next entry due in the same cycle
@@ -217,6 +225,7 @@ module bj_gate_walker
         next_q         <= NextNone;
         next_time_q    <= slot_start;
         job_want_q     <= 1'b1;
+        job_urgent_q   <= 1'b1;
         job_redo_q     <= 1'b0;
         // A change due soon after this cycle start is armed at once, and the
         // calculator moves it back to the cycle end when it comes later
@@ -229,6 +238,7 @@ module bj_gate_walker
         cur_interval_q <= next_row_q[INTERVAL_W-1:0];
         next_q         <= NextNone;
         job_want_q     <= 1'b1;
+        job_urgent_q   <= 1'b1;
         job_redo_q     <= 1'b0;
       end else if (resched_i) begin
         // The cycle end stays armed until the calculator has placed the new

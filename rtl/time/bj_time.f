@@ -10,5 +10,6 @@ rtl/time/bj_gate_store.sv
 rtl/time/bj_gate_hold.sv
 rtl/time/bj_gate_bank.sv
 rtl/time/bj_gate_regs.sv
+rtl/time/bj_gate_params.sv
 rtl/time/bj_gate_list.sv
 rtl/time/bj_time_gate.sv

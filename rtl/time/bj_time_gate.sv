@@ -2,7 +2,8 @@
 
 `include "bj_assert.svh"
 
-// Each network port and each stream gate has its own list unit. This level
+// Each network port and each stream gate has its own list unit, and their
+// parameters sit in the shared parameter RAMs of bj_gate_params. This level
 // decodes the register and table buses to them, answers the engine registers
 // and gathers the gate outputs and events. Register reads answer two cycles
 // after the request, table requests when the list has done the access.
@@ -43,13 +44,19 @@ module bj_time_gate
   bj_lin_t lin;
   logic [INC_W-1:0] inc;
   logic lin_valid;
-  logic [NUM_LISTS-1:0] math_req;
-  bj_math_req_t [NUM_LISTS-1:0] math_job;
-  logic [NUM_LISTS-1:0] math_gnt;
-  logic [NUM_LISTS-1:0] math_done;
+  logic job_req;
+  bj_math_req_t job;
+  logic job_gnt;
+  logic job_done;
   logic [NUM_LISTS-1:0] step_done;
+  logic scan_done;
+  logic [LIST_W-1:0] scan_list;
   bj_math_rsp_t math_rsp;
-  bj_list_sched_t [NUM_LISTS-1:0] sched;
+  logic [NUM_LISTS-1:0] active;
+  logic [NUM_LISTS-1:0] pending;
+  logic sched_req;
+  logic sched_valid;
+  bj_list_sched_t sched;
   logic shift;
   bj_lin_t sched_q;
   bj_lin_t ahead;
@@ -81,12 +88,18 @@ module bj_time_gate
       .lin_valid_i (lin_valid),
       .sched_time_i(sched_q),
       .lead_i      (32'(lead_q)),
-      .math_req_i  (math_req),
-      .math_job_i  (math_job),
-      .math_gnt_o  (math_gnt),
-      .math_done_o (math_done),
+      .job_req_i   (job_req),
+      .job_i       (job),
+      .job_gnt_o   (job_gnt),
+      .job_done_o  (job_done),
       .step_done_o (step_done),
+      .scan_done_o (scan_done),
+      .scan_list_o (scan_list),
       .math_rsp_o  (math_rsp),
+      .active_i    (active),
+      .pending_i   (pending),
+      .sched_req_o (sched_req),
+      .sched_valid_i(sched_valid),
       .sched_i     (sched),
       .shift_o     (shift),
       .set_stop_o  (set_stop),
@@ -110,11 +123,13 @@ module bj_time_gate
   localparam int ClientW = $clog2(CalcClients);
 
   logic [NUM_LISTS-1:0][1:0] list_calc_req;
+  logic [NUM_LISTS-1:0][1:0] list_calc_urgent;
   bj_calc_job_t [NUM_LISTS-1:0][1:0] list_calc_job;
   logic [NUM_LISTS-1:0][1:0] list_calc_gnt;
   logic [NUM_LISTS-1:0][1:0] list_calc_rsp_valid;
   bj_calc_rsp_t [NUM_LISTS-1:0][1:0] list_calc_rsp;
   logic [NumCalcs*CalcClients-1:0] calc_req;
+  logic [NumCalcs*CalcClients-1:0] calc_urgent;
   bj_calc_job_t [NumCalcs*CalcClients-1:0] calc_job;
   logic [NumCalcs*CalcClients-1:0] calc_gnt;
   logic [NumCalcs-1:0] calc_rsp_valid;
@@ -130,11 +145,13 @@ module bj_time_gate
 
   always_comb begin
     calc_req = '0;
+    calc_urgent = '0;
     for (int k = 0; k < NumCalcs * CalcClients; k++) calc_job[k] = '0;
     for (int l = 0; l < NUM_LISTS; l++) begin
       for (int w = 0; w < 2; w++) begin
         if (l < NUM_NET_PORTS || w == 0) begin
           calc_req[walker_slot(l, w)] = list_calc_req[l][w];
+          calc_urgent[walker_slot(l, w)] = list_calc_urgent[l][w];
           calc_job[walker_slot(l, w)] = list_calc_job[l][w];
         end
       end
@@ -163,6 +180,7 @@ module bj_time_gate
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .req_i       (calc_req[k*CalcClients+:CalcClients]),
+        .urgent_i    (calc_urgent[k*CalcClients+:CalcClients]),
         .job_i       (calc_job[k*CalcClients+:CalcClients]),
         .gnt_o       (calc_gnt[k*CalcClients+:CalcClients]),
         .rsp_valid_o (calc_rsp_valid[k]),
@@ -180,6 +198,9 @@ module bj_time_gate
   bj_list_reg_req_t list_reg_req;
   logic [NUM_LISTS-1:0][31:0] list_rdata;
   logic [NUM_LISTS-1:0] list_err;
+  bj_list_reg_req_t params_req;
+  logic [31:0] params_rdata;
+  logic params_err;
   logic reg_list_q;
   logic [LIST_W-1:0] reg_list_sel_q;
   logic reg_local_q;
@@ -238,8 +259,8 @@ module bj_time_gate
       reg_rsp_q <= '0;
       if (reg_list_q) begin
         reg_rsp_q.ack   <= 1'b1;
-        reg_rsp_q.err   <= list_err[reg_list_sel_q];
-        reg_rsp_q.rdata <= list_rdata[reg_list_sel_q];
+        reg_rsp_q.err   <= list_err[reg_list_sel_q] || params_err;
+        reg_rsp_q.rdata <= list_rdata[reg_list_sel_q] | params_rdata;
       end else if (reg_local_q) begin
         reg_rsp_q.ack   <= 1'b1;
         reg_rsp_q.err   <= reg_local_err_q;
@@ -249,6 +270,58 @@ module bj_time_gate
   end
 
   assign reg_rsp_o = reg_rsp_q;
+
+  // Parameter RAMs and the list controller
+  logic [NUM_LISTS-1:0] oper_sel;
+  logic [NUM_LISTS-1:0] change_sel;
+  logic [NUM_LISTS-1:0] copy_req;
+  logic [NUM_LISTS-1:0] copy_done;
+  bj_gate_admin_t copy;
+  logic [NUM_LISTS-1:0] cycle_we;
+  logic cycle_zero;
+  logic [NUM_LISTS-1:0] math_req;
+  logic [NUM_LISTS-1:0] math_gnt;
+  logic [NUM_LISTS-1:0] math_done;
+
+  always_comb begin
+    params_req = list_reg_req;
+    params_req.wr = reg_req_i.wr && (to_port || to_stream);
+    params_req.rd = reg_req_i.rd && (to_port || to_stream);
+  end
+
+  bj_gate_params u_params (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lead_i       (32'(lead_q)),
+      .reg_req_i    (params_req),
+      .reg_list_i   (reg_list),
+      .reg_rdata_o  (params_rdata),
+      .reg_err_o    (params_err),
+      .oper_sel_i   (oper_sel),
+      .change_sel_i (change_sel),
+      .pending_i    (pending),
+      .copy_req_i   (copy_req),
+      .copy_done_o  (copy_done),
+      .copy_o       (copy),
+      .cycle_we_o   (cycle_we),
+      .cycle_zero_o (cycle_zero),
+      .math_req_i   (math_req),
+      .math_gnt_o   (math_gnt),
+      .math_done_o  (math_done),
+      .job_req_o    (job_req),
+      .job_o        (job),
+      .job_gnt_i    (job_gnt),
+      .job_done_i   (job_done),
+      .step_done_i  (scan_done),
+      .step_list_i  (scan_list),
+      .base_lin_i   (math_rsp.base_lin),
+      .start_sec_i  (math_rsp.start_sec),
+      .start_ns_i   (math_rsp.start_ns),
+      .sched_req_i  (sched_req),
+      .sched_list_i (scan_list),
+      .sched_valid_o(sched_valid),
+      .sched_o      (sched)
+  );
 
   // Table decode
   logic tbl_mine;
@@ -420,6 +493,7 @@ module bj_time_gate
 
     if (!IsPort) begin : g_one_walker
       assign list_calc_req[l][1] = 1'b0;
+      assign list_calc_urgent[l][1] = 1'b0;
       assign list_calc_job[l][1] = '0;
     end
 
@@ -430,7 +504,6 @@ module bj_time_gate
         .rst_ni       (rst_ni),
         .ahead_i      (ahead),
         .inc_i        (inc),
-        .lead_i       (32'(lead_q)),
         .reg_req_i    (reg_req),
         .reg_rdata_o  (list_rdata[l]),
         .reg_err_o    (list_err[l]),
@@ -438,14 +511,22 @@ module bj_time_gate
         .tbl_done_o   (list_tbl_done[l]),
         .tbl_err_o    (list_tbl_err[l]),
         .tbl_rdata_o  (list_tbl_rdata[l]),
+        .oper_sel_o   (oper_sel[l]),
+        .change_sel_o (change_sel[l]),
+        .copy_req_o   (copy_req[l]),
+        .copy_done_i  (copy_done[l]),
+        .copy_i       (copy),
+        .cycle_we_i   (cycle_we[l]),
+        .cycle_zero_i (cycle_zero),
         .math_req_o   (math_req[l]),
-        .math_job_o   (math_job[l]),
         .math_gnt_i   (math_gnt[l]),
         .math_done_i  (math_done[l]),
         .step_done_i  (step_done[l]),
         .math_rsp_i   (math_rsp),
-        .sched_o      (sched[l]),
+        .active_o     (active[l]),
+        .pending_o    (pending[l]),
         .calc_req_o      (list_calc_req[l][Walkers-1:0]),
+        .calc_urgent_o   (list_calc_urgent[l][Walkers-1:0]),
         .calc_job_o      (list_calc_job[l][Walkers-1:0]),
         .calc_gnt_i      (list_calc_gnt[l][Walkers-1:0]),
         .calc_rsp_valid_i(list_calc_rsp_valid[l][Walkers-1:0]),
