@@ -126,11 +126,14 @@ the access before it.
 
 The controller also serves the config change jobs, one list at a time in
 round robin. It reads the pending bank row when no register access needs the
-port and offers the job to the calculator. The answer's linear base goes to
+port and offers the job to the calculator. The next job is read while the one
+before runs, so the calculator starts it in the cycle after the last one ends,
+as it did when every list offered its own job. The answer's linear base goes to
 the bank's linear row and its change time to the change row not shown, and
 the list then shows that row. The step scan reads each active list's bank row
-(the pending one when a change is pending) in the same way. Its new change
-time also goes to the row not shown, and a list with a pending change shows
+(the pending one when a change is pending) in the same way, and it looks
+for the next active list and reads its row while the list before is on the
+calculator. Its new change time also goes to the row not shown, and a list with a pending change shows
 it from the cycle that the counter moves.
 
 Config change
@@ -295,23 +298,27 @@ applies a step forward and one back while all lists run. A schedule model in
 the testbench, built from the lists and the rules alone, is compared every
 cycle with every gate state, hold, time to close and stream gate tick. The
 change times read from the registers are checked against the model's
-roll-forward. With the first version of the slot walkers the full run
-(seed 1) passed with 18,750,137 checks, 6,507 hold edges, 77 swaps and two
-steps, the same figures as the walkers before them. After the last walker
-change (answers kept across a new change time) only the gate part
-(``+gate_only``) was run, and it passes with 77 swaps and two steps.
+roll-forward. With the parameters in the shared RAMs the full run (seed 1)
+passes with 18,750,137 checks, 6,507 hold edges, 77 swaps and two steps, the
+same figures as before.
 
-With ``+dense`` the testbench goes on to a second run after a reset. Every
-list gets 100 ns entries (32 cycles) and one base time, so all 72 lists
-change in the same clock every 32 cycles. Port 2 cuts its last entry to 6 ns
-by the cycle time, and port 5 cuts one entry and skips the next. Port 3 and
-stream gate 20 then swap to lists whose change time rolls forward to 6 ns
-after an old entry boundary, and a step forward and one back restart every
-list. The same model checks every cycle. This run is not yet part of the
-default test because it fails. The 72 lists, the truncated entries and both
-swaps pass, and the first check after the forward step is applied finds a
-stream gate (seed 1, gate 11, time 3,000,001,406,667 ns) still on its old
-entry where the model has the next one. The cause is not found yet.
+With ``+dense`` the testbench goes on to a second run after a reset.
+``tb_gate_dense`` is the same testbench without the counter run and with the
+dense run always on. Every list gets 100 ns entries (32 cycles) and one base
+time, so all 72 lists change in the same clock every 32 cycles and swap in the
+same clock, which gives one ``change_done`` pulse. Port 2 cuts its last entry
+to 6 ns by the cycle time, and port 5 cuts one entry and skips the next. Port
+3 and stream gate 20 then swap to lists whose change time rolls forward to
+6 ns after an old entry boundary, and a step forward and one back restart
+every list. The same model checks every cycle.
+
+The dense run found two faults. A walker whose calculator job was granted in
+the cycle that a new change time reached it (``resched``) dropped the whole
+answer instead of keeping its entry part, asked again behind the other 15
+lists and missed its next entry, at seed 1 on stream gate 11 just after the
+forward step. It now treats the job granted in that cycle as in flight. The
+testbench also counted one ``change_done`` pulse for each of the 72 lists that
+swap in the same clock, where the interface gives one pulse for all of them.
 
 From reset until its first request that must fail, the testbench also
 requires ``config_err`` and the table error to stay low in every cycle, and

@@ -308,6 +308,72 @@ about 115,000). The worst netlist path runs from the time counter
 slots with their 64-bit comparators are what the next rework must take into
 shared RAM and shared logic.
 
+Gate engine with shared parameter RAMs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The next rework moved the admin, pending and operational parameters of all
+72 lists, their change times and the staged step results into the four RAMs
+of ``bj_gate_params``, behind one list controller. ``make synth-unit
+UNIT=bj_time_gate`` has not been run on it yet, because no synthesis slot
+came free while the machine was shared. The figures below are therefore
+Yosys's own gate counts, not ASAP7 cells. Each module was read on its own
+with ``BJ_MACROS`` set, run through ``synth -run :fine``, ``techmap`` and
+``abc``, and counted with ``stat``. They compare the two versions but do not
+predict the flow's figure, which before the rework was about twice the sum
+of these counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Gates each, before
+     - Gates each, after
+     - Flops each, before
+     - Flops each, after
+   * - ``bj_gate_list``, stream gate (with walker and register window)
+     - 64
+     - 5,948
+     - 3,661
+     - 1,724
+     - 875
+   * - ``bj_gate_list``, port (with time to close, passes, both walkers)
+     - 8
+     - 32,916
+     - 30,196
+     - 4,652
+     - 3,864
+   * - ``bj_gate_calc``
+     - 5
+     - 11,610
+     - 9,905
+     - 1,124
+     - 1,124
+   * - ``bj_gate_params``
+     - 1
+     - none
+     - 7,130
+     - none
+     - 712
+   * - ``bj_gate_step``
+     - 1
+     - not finished
+     - 10,012
+     - not finished
+     - 1,495
+
+Summed over the instances, the lists and calculators drop from about 702,000
+to about 525,000 Yosys gates, and their flops from about 153,000 to about
+93,000. Before the rework, ABC did not finish ``bj_gate_step`` on its own in
+20 minutes, because the step scan read every list's schedule through a
+72-way multiplexer. In a port list the largest parts are still the time to
+close (11,300 gates) and the close offset passes (6,500), and in a stream
+gate list the walker (2,900 of its 3,661). The target of 150,000 cells is
+still far away. What is left is per list by design: two 64-bit slot times
+with their comparators, the running cycle end and the next entry in every
+walker, and eight 35-bit countdowns with their minimum and saturation in
+every time to close.
+
 Whole switch
 ~~~~~~~~~~~~
 
@@ -543,6 +609,11 @@ over all of them, for example the write address of the three FDB copies.
      - 1R1W
      - 8 tiles each
      - 8
+   * - Gate list parameters (``bj_gate_params``), 4 RAMs
+     - 72 x 175, 144 x 175, 144 x 64 and 144 x 80
+     - 1R1W
+     - 3, 6, 2 and 4 tiles
+     - 6
 
 "Tiles" are ``fakeregfile_128x64``. Before this organisation the FDB took
 240 tiles (80 per copy), and its shared write address drove 240 address

@@ -69,12 +69,11 @@ module bj_gate_params
   localparam int RegOperBaseSecLo = 18;
   localparam int RegOperBaseSecHi = 19;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     JobIdle,
     JobRead,
     JobData,
-    JobOffer,
-    JobRun
+    JobOffer
   } job_state_e;
 
   function automatic logic [31:0] merge(input logic [31:0] old, input logic [31:0] wdata,
@@ -250,9 +249,12 @@ module bj_gate_params
   assign bank_we    = copy_q;
   assign bank_waddr = bank_addr(acc_list_q, !oper_sel_i[acc_list_q]);
 
-  // Calculator jobs, one list at a time
+  // Calculator jobs, one list at a time. The next job is read and offered
+  // while the one before runs, so the calculator waits for no RAM read.
   job_state_e job_state_q;
   logic [LIST_W-1:0] job_list_q;
+  logic run_q;
+  logic [LIST_W-1:0] run_list_q;
   logic [LIST_W-1:0] job_pick;
   logic job_any;
   logic job_take;
@@ -298,6 +300,8 @@ module bj_gate_params
     if (!rst_ni) begin
       job_state_q  <= JobIdle;
       job_list_q   <= '0;
+      run_q        <= 1'b0;
+      run_list_q   <= '0;
       job_cycle_q    <= '0;
       job_base_ns_q  <= '0;
       job_base_sec_q <= '0;
@@ -327,13 +331,14 @@ module bj_gate_params
           job_advance_q  <= job_valid_q ? bank_rdata.advance : '0;
           job_state_q <= JobOffer;
         end
-        JobOffer: begin
-          if (!math_req_i[job_list_q]) job_state_q <= JobIdle;
-          else if (job_gnt_i) job_state_q <= JobRun;
-        end
-        JobRun:   if (job_done_i) job_state_q <= JobIdle;
+        JobOffer: if (!math_req_i[job_list_q] || job_gnt_i) job_state_q <= JobIdle;
         default:  job_state_q <= JobIdle;
       endcase
+      if (job_done_i) run_q <= 1'b0;
+      if (job_req_o && job_gnt_i) begin
+        run_q      <= 1'b1;
+        run_list_q <= job_list_q;
+      end
 
       sched_rd_q <= sched_rd;
       if (sched_rd) sched_want_q <= 1'b0;
@@ -362,7 +367,7 @@ module bj_gate_params
     math_gnt_o  = '0;
     math_done_o = '0;
     math_gnt_o[job_list_q]  = job_req_o && job_gnt_i;
-    math_done_o[job_list_q] = job_state_q == JobRun && job_done_i;
+    math_done_o[run_list_q] = run_q && job_done_i;
   end
 
   // Step scan reads, answered in the next cycle
@@ -379,10 +384,10 @@ module bj_gate_params
   logic job_done;
   logic [LIST_W-1:0] done_list;
 
-  assign job_done     = job_state_q == JobRun && job_done_i;
-  assign done_list    = step_done_i ? step_list_i : job_list_q;
+  assign job_done     = run_q && job_done_i;
+  assign done_list    = step_done_i ? step_list_i : run_list_q;
   assign lin_we       = job_done;
-  assign lin_waddr    = bank_addr(job_list_q, !oper_sel_i[job_list_q]);
+  assign lin_waddr    = bank_addr(run_list_q, !oper_sel_i[run_list_q]);
   assign change_we    = job_done || step_done_i;
   assign change_waddr = bank_addr(done_list, !change_sel_i[done_list]);
   assign change_wdata = {start_sec_i, start_ns_i};
@@ -462,6 +467,7 @@ module bj_gate_params
                                                32'(acc_offset_q) == RegCtrl)
   `BJ_ASSERT(one_copy, $onehot0(copy_req_i))
   `BJ_ASSERT(job_and_step_apart, !(job_done && step_done_i))
+  `BJ_ASSERT(job_done_when_run, job_done_i |-> run_q)
   `BJ_ASSERT(sched_not_lost, sched_req_i |-> !sched_want_q)
   `BJ_ASSERT_KNOWN(job_state_known, job_state_q)
 

@@ -6,7 +6,8 @@
 // time. A time step while any list is active is armed instead of passed on.
 // We convert it to nanoseconds, read every active list's schedule from the
 // parameter RAMs and find its new cycle start in the new time base one list at
-// a time, then hand the step to the counter. The lists keep their
+// a time, then hand the step to the counter. While one list runs on the
+// calculator we look ahead for the next active list and read its schedule. The lists keep their
 // times in schedule time, which the step does not move, and take their
 // restarts in the cycle the counter moves.
 module bj_gate_step
@@ -34,6 +35,7 @@ module bj_gate_step
     input  logic           [NUM_LISTS-1:0] active_i,
     input  logic           [NUM_LISTS-1:0] pending_i,
     output logic                           sched_req_o,
+    output logic           [   LIST_W-1:0] sched_list_o,
     input  logic                           sched_valid_i,
     input  bj_list_sched_t                 sched_i,
     output logic                           shift_o,
@@ -54,7 +56,15 @@ module bj_gate_step
     StepShift
   } step_state_e;
 
+  typedef enum logic [1:0] {
+    LookSearch,
+    LookWait,
+    LookHave
+  } look_state_e;
+
   step_state_e state_q;
+  look_state_e look_q;
+  logic [LIST_W:0] next_q;
   logic step_neg_q;
   logic [SEC_W-1:0] step_sec_q;
   logic [NS_W-1:0] step_ns_q;
@@ -76,11 +86,14 @@ module bj_gate_step
   logic list_take;
   logic [2**LIST_W-1:0] active_all;
   logic scan_active;
+  logic next_active;
+  logic look_req;
 
   assign any_active = active_i != '0;
   assign arm = state_q == StepIdle && ctl_i.step && !ctl_i.set && any_active;
   assign active_all = (2 ** LIST_W)'(active_i);
   assign scan_active = scan_q < (LIST_W + 1)'(NUM_LISTS) && active_all[scan_q[LIST_W-1:0]];
+  assign next_active = next_q < (LIST_W + 1)'(NUM_LISTS) && active_all[next_q[LIST_W-1:0]];
 
   // Counter control: armed steps are held back and sent at the end
   always_comb begin
@@ -140,7 +153,9 @@ module bj_gate_step
   assign job_done_o  = math_done && !owner_step_q;
   assign scan_done_o = math_done && state_q == StepRun;
   assign scan_list_o = scan_q[LIST_W-1:0];
-  assign sched_req_o = state_q == StepScan && scan_active;
+  assign look_req = state_q == StepRun && look_q == LookSearch && next_active && !math_done;
+  assign sched_req_o = state_q == StepScan && scan_active || look_req;
+  assign sched_list_o = state_q == StepRun ? next_q[LIST_W-1:0] : scan_q[LIST_W-1:0];
 
   always_comb begin
     step_done_o = '0;
@@ -166,6 +181,8 @@ module bj_gate_step
       delta_q      <= '0;
       arm_lin_q    <= '0;
       scan_q       <= '0;
+      look_q       <= LookSearch;
+      next_q       <= '0;
       owner_step_q <= 1'b0;
       step_err_q   <= 1'b0;
       sched_q      <= '0;
@@ -218,12 +235,35 @@ module bj_gate_step
             state_q <= StepScan;
           end else if (math_ready) begin
             state_q <= StepRun;
+            look_q  <= LookSearch;
+            next_q  <= scan_q + 1'b1;
           end
         end
         StepRun: begin
+          unique case (look_q)
+            LookSearch: begin
+              if (next_q == (LIST_W + 1)'(NUM_LISTS)) look_q <= LookHave;
+              else if (!next_active) next_q <= next_q + 1'b1;
+              else if (look_req) look_q <= LookWait;
+            end
+            LookWait: begin
+              if (sched_valid_i) begin
+                sched_q <= sched_i;
+                look_q  <= LookHave;
+              end
+            end
+            default: ;
+          endcase
+          // The next list goes to the calculator as soon as its schedule is in
           if (math_done) begin
-            scan_q  <= scan_q + 1'b1;
-            state_q <= StepScan;
+            scan_q <= next_q;
+            unique case (look_q)
+              LookHave: begin
+                state_q <= next_q == (LIST_W + 1)'(NUM_LISTS) ? StepScan : StepIssue;
+              end
+              LookWait: state_q <= sched_valid_i ? StepIssue : StepFetch;
+              default:  state_q <= StepScan;
+            endcase
           end
         end
         StepApply: state_q <= StepShift;

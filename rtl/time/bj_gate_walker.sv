@@ -244,7 +244,9 @@ module bj_gate_walker
         // The cycle end stays armed until the calculator has placed the new
         // change time
         if (running_q) begin
-          if (job_busy_q && !calc_rsp_valid_i) job_redo_q <= 1'b1;
+          // A job granted in this cycle is in flight too, and its entry part
+          // must be kept
+          if ((job_busy_q || calc_gnt_i) && !calc_rsp_valid_i) job_redo_q <= 1'b1;
           else job_want_q <= 1'b1;
           slot_valid_q  <= answer || !new_cycle_q;
           slot_swap_q   <= 1'b0;

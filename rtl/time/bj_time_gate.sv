@@ -55,6 +55,7 @@ module bj_time_gate
   logic [NUM_LISTS-1:0] active;
   logic [NUM_LISTS-1:0] pending;
   logic sched_req;
+  logic [LIST_W-1:0] sched_list;
   logic sched_valid;
   bj_list_sched_t sched;
   logic shift;
@@ -99,6 +100,7 @@ module bj_time_gate
       .active_i    (active),
       .pending_i   (pending),
       .sched_req_o (sched_req),
+      .sched_list_o(sched_list),
       .sched_valid_i(sched_valid),
       .sched_i     (sched),
       .shift_o     (shift),
@@ -318,7 +320,7 @@ module bj_time_gate
       .start_sec_i  (math_rsp.start_sec),
       .start_ns_i   (math_rsp.start_ns),
       .sched_req_i  (sched_req),
-      .sched_list_i (scan_list),
+      .sched_list_i (sched_list),
       .sched_valid_o(sched_valid),
       .sched_o      (sched)
   );

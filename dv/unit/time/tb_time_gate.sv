@@ -2,7 +2,10 @@
 
 `timescale 1ns / 1ps
 
-module tb_time_gate;
+module tb_time_gate #(
+    // Leaves out the counter run and adds the dense run (tb_gate_dense)
+    parameter bit DENSE_ONLY = 1'b0
+);
   import bj_pkg::*;
 
   localparam int NumCycles = 400_000;
@@ -803,7 +806,7 @@ module tb_time_gate;
     // Plain counting from zero first
     repeat (2000) @(negedge clk);
 
-    while (cycle < NumCycles && !$test$plusargs(
+    while (cycle < NumCycles && !DENSE_ONLY && !$test$plusargs(
         "gate_only"
     )) begin
       @(negedge clk);
@@ -862,7 +865,7 @@ module tb_time_gate;
         "time run: %0d wraps, %0d sets (%0d with step), %0d forward steps (%0d carry, %0d double), %0d back steps (%0d borrow)",
         wraps, sets, set_and_step, steps_fwd, steps_fwd_carry, double_carry, steps_back,
         steps_back_borrow);
-    if (!$test$plusargs(
+    if (!DENSE_ONLY && !$test$plusargs(
             "gate_only"
         ) && (wraps < 100 || sets < 100 || set_and_step < 10 || steps_fwd_carry < 100 ||
               double_carry < 20 || steps_back_borrow < 100))
@@ -870,9 +873,10 @@ module tb_time_gate;
     counter_check = 1'b0;
 
     gate_run();
-    if ($test$plusargs("dense")) dense_run();
+    if (DENSE_ONLY || $test$plusargs("dense")) dense_run();
 
-    if ($test$plusargs("dense")) $display("PASS tb_time_gate_dense: %0d checks", checks);
+    if (DENSE_ONLY) $display("PASS tb_gate_dense: %0d checks", checks);
+    else if ($test$plusargs("dense")) $display("PASS tb_time_gate_dense: %0d checks", checks);
     else $display("PASS tb_time_gate: %0d checks", checks);
     $finish;
   end
@@ -1229,7 +1233,8 @@ module tb_time_gate;
       expect_change(l, lists[l], base, t_req);
     end
     run_until(base + 64'd30_000);
-    swaps += NumLists;
+    // All 72 lists swap in the same cycle, which gives one change_done pulse
+    swaps++;
     if (ticks - ticks_before < NUM_SGATES * 290)
       $fatal(1, "only %0d stream ticks while all lists ran at 100 ns", ticks - ticks_before);
 

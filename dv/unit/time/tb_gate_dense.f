@@ -1,0 +1,4 @@
+-f rtl/common/bj_common.f
+-f rtl/time/bj_time.f
+dv/unit/time/tb_time_gate.sv
+dv/unit/time/tb_gate_dense.sv
