@@ -208,8 +208,9 @@ case in the test plan (``doc/verification.rst``).
      - Three planted faults survive, one more than the two waivers allowed.
      - A reset read of every gate's octet count and a check of the first
        lookup after reset kill M38 and M39. M58 stays waived with its
-       argument. Six waivers stand, four over the limit, because four new
-       rows (M66, M83, M91, M92) have no killing case yet.
+       argument. Five waivers stand, three over the limit, because three new
+       rows (M66, M83, M91) have no killing case yet. The dense gate case
+       (``tb_gate_dense``) kills M92.
      - ``tb_psfp``, ``make mutants``
    * - CR11
      - major
@@ -250,5 +251,4 @@ case in the test plan (``doc/verification.rst``).
        lands up to about 30 cycles late with one next-change slot.
      - Each list has a second slot with its own comparator for the next
        cycle start, filled when the event is armed.
-     - ``tb_time_gate``, ``tb_time_gate_dense`` (fails after a forward
-       step, see the known issues)
+     - ``tb_time_gate``, ``tb_time_gate_dense``, ``tb_gate_dense``

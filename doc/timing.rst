@@ -314,9 +314,11 @@ Gate engine with shared parameter RAMs
 The next rework moved the admin, pending and operational parameters of all
 72 lists, their change times and the staged step results into the four RAMs
 of ``bj_gate_params``, behind one list controller. ``make synth-unit
-UNIT=bj_time_gate`` has not been run on it yet, because no synthesis slot
-came free while the machine was shared. The figures below are therefore
-Yosys's own gate counts, not ASAP7 cells. Each module was read on its own
+UNIT=bj_time_gate`` was started on this version (commit 5dd681d) after half
+an hour in the queue for a slot. After 35 minutes it was still in Yosys, in
+ABC at the 105th of its modules, and it was stopped to free the slot, so it
+has no figure yet. The
+figures below are therefore Yosys's own gate counts, not ASAP7 cells. Each module was read on its own
 with ``BJ_MACROS`` set, run through ``synth -run :fine``, ``techmap`` and
 ``abc``, and counted with ``stat``. They compare the two versions but do not
 predict the flow's figure, which before the rework was about twice the sum

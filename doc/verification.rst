@@ -949,6 +949,12 @@ M45 and M46 are killed by the reset checks that ``tb_time_gate`` gains with
 the gate engine's register split (both rows rerun with ``run.sh`` on a copy of
 that change). Their waivers go when those checks are in this tree.
 
+The gate engine's rows (M13, M41, M42, M44 to M46 and M90 to M93) were
+rerun with ``dv/mutants/run.sh gate time`` after the list parameters moved
+into shared RAMs, with their lines pointed at the new code. M92 and M91 now
+run ``tb_gate_dense``, the testbench's dense case on its own, which kills
+M92. M91 survives it as well as ``tb_time_gate`` and stays waived.
+
 The twelve new rows all use unit testbenches, which take one to two minutes
 each to build on a quiet machine, so they add about six minutes to the sixteen
 that ``make mutants`` took before with four jobs. The whole table was not
