@@ -1,16 +1,20 @@
 // Header arbiter over the receive contexts. Express contexts (even streams)
-// win over preemptable ones, except that an express grant made while a
-// preemptable header waits owes the next grant to the preemptable group, so
-// under load the groups alternate. Each group is round-robin. The grant is
-// registered so ready never depends on valid in the same cycle: we pick the
-// next winner from the contexts that are waiting and not being served now,
-// and a granted context is sure to transfer because it must hold valid.
+// win over preemptable ones, and each group is round-robin. While a
+// preemptable header waits we count the express grants made past it, and
+// after EXPRESS_RUN of them the next grant is owed to the preemptable group,
+// so an express header loses at most one grant in EXPRESS_RUN to the other
+// group. The grant is registered so ready never depends on valid in the same
+// cycle: we pick the next winner from the contexts that are waiting and not
+// being served now, and a granted context is sure to transfer because it must
+// hold valid.
 
 `include "bj_assert.svh"
 
 module bj_fwd_arbiter
   import bj_pkg::*;
-(
+#(
+    parameter int EXPRESS_RUN = 2
+) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
     input  logic                         enable_i,
@@ -20,6 +24,7 @@ module bj_fwd_arbiter
 );
 
   localparam int GroupIdxW = $clog2(NUM_PORTS);
+  localparam int RunW = $clog2(EXPRESS_RUN + 1);
 
   logic       [NUM_STREAMS-1:0] grant_d;
   logic       [NUM_STREAMS-1:0] grant_q;
@@ -35,7 +40,8 @@ module bj_fwd_arbiter
   logic                         express_any;
   logic                         preempt_any;
   logic                         preempt_wins;
-  logic                         owed_d, owed_q;
+  logic                         owed;
+  logic       [       RunW-1:0] run_d, run_q;
 
   assign waiting = valid_i & ~grant_q;
 
@@ -71,7 +77,8 @@ module bj_fwd_arbiter
   );
 
   // Express group first unless the preemptable group is owed
-  assign preempt_wins = preempt_any && (!express_any || owed_q);
+  assign owed = run_q == RunW'(EXPRESS_RUN);
+  assign preempt_wins = preempt_any && (!express_any || owed);
 
   always_comb begin
     grant_d = '0;
@@ -84,20 +91,24 @@ module bj_fwd_arbiter
     stream_d = preempt_wins ? {preempt_idx, 1'b1} : {express_idx, 1'b0};
   end
 
+  // Express grants past a waiting preemptable header
   always_comb begin
-    owed_d = owed_q;
-    if (enable_i) owed_d = express_any && preempt_any && !preempt_wins;
+    run_d = run_q;
+    if (enable_i) begin
+      if (!preempt_any || preempt_wins) run_d = '0;
+      else run_d = run_q + 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       grant_q  <= '0;
       stream_q <= '0;
-      owed_q   <= 1'b0;
+      run_q    <= '0;
     end else begin
       grant_q  <= grant_d;
       stream_q <= stream_d;
-      owed_q   <= owed_d;
+      run_q    <= run_d;
     end
   end
 
@@ -107,12 +118,13 @@ module bj_fwd_arbiter
   `BJ_ASSERT(ArbGrantOneHot, $onehot0(grant_q))
   `BJ_ASSERT(ArbGrantedIsValid, (grant_q & ~valid_i) == '0)
   `BJ_ASSERT(ArbStreamMatchesGrant, grant_q != '0 |-> grant_q[stream_q])
+  `BJ_ASSERT(ArbRunInRange, 32'(run_q) <= EXPRESS_RUN)
   `BJ_ASSERT(ArbExpressFirst,
-             enable_i && express_any && !owed_q |=> (grant_q & {NUM_PORTS{2'b10}}) == '0)
+             enable_i && express_any && !owed |=> (grant_q & {NUM_PORTS{2'b10}}) == '0)
   `BJ_ASSERT(ArbPreemptWhenNoExpress,
              enable_i && !express_any && preempt_any |=> (grant_q & {NUM_PORTS{2'b10}}) != '0)
   `BJ_ASSERT(ArbOwedServed,
-             enable_i && owed_q && preempt_any |=> (grant_q & {NUM_PORTS{2'b10}}) != '0)
+             enable_i && owed && preempt_any |=> (grant_q & {NUM_PORTS{2'b10}}) != '0)
   `BJ_ASSERT(ArbWorkConserving, enable_i && waiting != '0 |=> grant_q != '0)
   `BJ_ASSERT_KNOWN(ArbReadyKnown, ready_o)
 

@@ -9,6 +9,7 @@ module tb_fwd_pipeline;
   localparam int TblGap = 16;
   localparam int MacPool = 48;
   localparam int VidPool = 12;
+  localparam int ExpressRun = 2;
 
   // Model types
   typedef struct packed {
@@ -395,7 +396,7 @@ module tb_fwd_pipeline;
   int skipped_grants = 0;
   int last_express = NUM_PORTS - 1;
   int last_preempt = NUM_PORTS - 1;
-  bit preempt_owed = 1'b0;
+  int express_run = 0;
 
   function automatic bj_hdr_t random_header();
     logic [383:0] bits;
@@ -486,8 +487,8 @@ module tb_fwd_pipeline;
         end
       end
 
-      // Next grant: express group first unless the preemptable group is owed
-      // a grant, round-robin in each group
+      // Next grant: express group first unless two express grants
+      // have passed a waiting preemptable header, round-robin in each group
       waiting = hdr_valid & ~hdr_ready;
       for (int p = 0; p < 9; p++) begin
         express_req[p] = waiting[2*p];
@@ -499,19 +500,19 @@ module tb_fwd_pipeline;
           tbl_req.op == TBL_OP_WRITE && 32'(tbl_req.index) < VLAN_ENTRIES;
       if (grant_skipped) skipped_grants++;
       if (init_done && !grant_skipped) begin
-        if (preempt_req != 0 && (express_req == 0 || preempt_owed)) begin
+        if (preempt_req != 0 && (express_req == 0 || express_run == ExpressRun)) begin
           winner = rr_pick(preempt_req, last_preempt);
           last_preempt = winner;
           exp_ready[2*winner+1] = 1'b1;
-          preempt_owed = 1'b0;
+          express_run = 0;
         end else if (express_req != 0) begin
           winner = rr_pick(express_req, last_express);
           last_express = winner;
           exp_ready[2*winner] = 1'b1;
           if (preempt_req != 0) express_over_preempt++;
-          preempt_owed = preempt_req != 0;
+          express_run = preempt_req != 0 ? express_run + 1 : 0;
         end else begin
-          preempt_owed = 1'b0;
+          express_run = 0;
         end
       end
 
