@@ -273,13 +273,12 @@ pool check, and 18 streams doing that at once would have taken more than the
 
 A receive context also waits for a place in its header FIFO. The forwarding
 arbiter (``bj_fwd_arbiter``) grants one header per cycle, express first, but
-an express grant made while a preemptable header waits owes the next grant to
-the preemptable group. A header therefore waits at most 8 grants of its own
-group and 9 of the other before its own, and ``hdr_ready`` rises within 18
-cycles for express and preemptable contexts alike. The bound is proven by the
-``fwd_arbiter`` job of ``make formal``. Frames of 64 octets or more start at
-least 8.6 cycles apart at 25 Gb/s, so at most three headers arrive while one
-waits, and the four places of the header FIFO are enough.
+after two express grants made while a preemptable header waits the next
+grant goes to the preemptable group. ``hdr_ready`` rises within 13 cycles
+for an express context and within 27 for a preemptable one, as the
+``fwd_arbiter`` job of ``make formal`` proves. Frames of 64 octets or more
+start at least 8.6 cycles apart at 25 Gb/s, so at most three headers arrive
+while one waits, and the four places of the header FIFO are enough.
 
 Read counts
 -----------

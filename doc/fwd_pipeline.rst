@@ -13,7 +13,14 @@ Arbitration
 
 The arbiter (``bj_fwd_arbiter``) has two round-robin arbiters of nine
 contexts each, one for the express contexts (even streams) and one for the
-preemptable ones. When any express context waits, the express group wins.
+preemptable ones. When any express context waits, the express group wins,
+except that while a preemptable header waits we count the express grants
+made past it, and after ``EXPRESS_RUN`` (2) of them the next grant goes to
+the preemptable group and the count starts again. An express header then
+waits at most 13 cycles and a preemptable one at most 27, which the
+``fwd_arbiter`` proof shows. A run of one, which alternated the groups, let
+an express header wait 17 cycles, and the cut-through path is short of
+cycles (see "Latency" under "Cut-through" in the interface specification).
 
 The grant is registered, so ``hdr_ready_o`` never depends on ``hdr_valid_i``
 in the same cycle. In cycle t we pick the winner among the contexts that have

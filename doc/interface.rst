@@ -157,9 +157,10 @@ frame is not counted.
 ``tready`` is low only before ``INIT_DONE`` and for short waits: a cell write
 waiting for its bank (at most 49 cycles, which holds ``tready`` low for at
 most 50), a pre-allocated cell (at most 27 cycles while the buffer is not
-dry for the context) and a place in the context's header FIFO. A header of
-either context waits at most 18 cycles for the forwarding pipeline, and a
-4-deep header FIFO can't fill in that time with frames of 64 octets or more,
+dry for the context) and a place in the context's header FIFO. An express
+header waits at most 13 cycles for the forwarding pipeline and a preemptable
+one at most 27, and a 4-deep header FIFO can't fill in that time with frames
+of 64 octets or more,
 so no context waits for a header place. The 27-cycle bound holds while every
 reserve fits in the buffer, that is while 9 x (``ADM_RESERVE_EXP`` +
 ``ADM_RESERVE_PRE``) + 64 is at most 16,384. A MAC that keeps receiving while
@@ -1202,9 +1203,9 @@ the usual way, and no condition is looked at again later.
 
 The result of an express header reaches commit ``FWD_LAT`` (8) cycles after
 the header's handshake with forwarding. An express header leaves its FIFO
-one cycle after the second beat at the earliest and waits at most 18 cycles
+one cycle after the second beat at the earliest and waits at most 13 cycles
 for forwarding (10 while no preemptable header waits), and a VLAN table
-write also skips one header grant. So the decision comes 10 to 28 cycles
+write also skips one header grant. So the decision comes 10 to 23 cycles
 after the second beat's handshake when no table command intervenes. A frame cut through keeps its
 context's pending count up until its end record has retired it, so a frame
 right behind it on the same context is stored when its own decision comes
@@ -1232,8 +1233,8 @@ The ring keeps 64 beats, and the 16 beats of margin cover the beats that
 arrive between the decision and the start of the replay. A record that
 already shows the context's next frame means the frame has ended, and it
 cuts through as before. At line rate a decision is never late. At 25 Gb/s
-the decision comes at most 28 cycles after the second beat's handshake,
-when the frame has about 19 beats. A test can make a
+the decision comes at most 23 cycles after the second beat's handshake,
+when the frame has about 16 beats. A test can make a
 decision late only by delivering beats faster than the line rate while the
 header is held back. For example, the receive MAC can send a burst of
 short frames on the express context followed by a long frame, all at one
@@ -1472,9 +1473,10 @@ below) and offers the first beat 4 cycles after selection. At 1 to 1 Gb/s
 the lead is one beat, so the budget is set by the path alone. The table
 gives the cycle of each step for a header that finds the arbiter free and
 for the worst case, in which every express and every preemptable header
-arrives at once and this one is served last. The header arbiter then
-alternates between the groups, so the header waits for eight express and
-nine preemptable grants (18 cycles).
+arrives at once and this one is served last. While a preemptable header
+waits, the header arbiter gives the preemptable group one grant after every
+two express grants, so the header waits for eight express and four
+preemptable grants (13 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -1490,35 +1492,38 @@ nine preemptable grants (18 cycles).
      - 42
    * - Header handshake
      - 42
-     - 60
+     - 55
    * - Forwarding result at commit
      - 50
-     - 68
+     - 63
    * - Decision, enqueue handshake and head-cache write
      - 51
-     - 69
+     - 64
    * - Copy at the head of its queue, claim
      - 52
-     - 70
+     - 65
    * - Pop into the staged entry
      - 53
-     - 71
+     - 66
    * - Selection
      - 54
-     - 72
+     - 67
    * - First beat offered, 4 cycles through the editor
      - 58
-     - 76
+     - 71
 
 A cut-through entry is selected in the cycle after it is popped, because
 its length-aware check always counts 9,216 octets and runs in a lane of its
 own that never goes stale (a stored entry waits 3 cycles for its own
 length). The table counts nominal steps only, and the top-level tests have
-measured up to 4 cycles more than the nominal figure. The worst case is 12
+measured up to 4 cycles more than the nominal figure. The worst case is 7
 cycles over the target of 64, and the target is met only while the header
-waits at most 6 cycles in the arbiter. Without the preemptable grants that
-the arbiter interleaves with express ones, the header would wait at most 10
-cycles and the first beat would come at cycle 68, still 4 over the target.
+waits at most 6 cycles in the arbiter. The arbiter can't close that gap on
+its own. It takes one header a cycle, so when the express headers of all
+eight network ports arrive together the last of them is taken at least 7
+cycles after the first in any order, and its first beat comes at cycle 65
+at best. The target holds in that case only with a shorter path from the
+handshake to the first beat.
 
 Changing CT_ENABLE
 ~~~~~~~~~~~~~~~~~~

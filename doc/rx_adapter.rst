@@ -197,10 +197,11 @@ beat.
 
 The header FIFO holds four headers, and a header is pushed at a frame's
 second beat. The forwarding arbiter serves express contexts first and
-round-robin, but after an express grant made while a preemptable header waits
-the next grant goes to the preemptable group. A header of either context
-therefore waits at most 18 cycles, and a full FIFO needs four frames in that
-time, which frames of 64 octets or more can't do. Runt storms can exceed one
+round-robin, but after two express grants made while a preemptable header
+waits the next grant goes to the preemptable group. An express header
+therefore waits at most 13 cycles and a preemptable one at most 27, and a
+full FIFO needs four frames in that time, which frames of 64 octets or more
+can't do (they start at least 8.6 cycles apart at 25 Gb/s). Runt storms can exceed one
 header per cycle and will stall ``tready``.
 
 Statistics

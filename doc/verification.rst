@@ -1001,8 +1001,11 @@ error fails the target.
        budget is spent (planted fault M81).
    * - ``fwd_arbiter``
      - ``bj_fwd_arbiter``, all 18 receive contexts
-     - With headers held until taken, no header of an express or a
-       preemptable context waits more than 18 cycles for ``hdr_ready``.
+     - With headers held until taken, no header of an express context waits
+       more than 13 cycles for ``hdr_ready``, and none of a preemptable
+       context more than 27. The harness counts the wait of one
+       context per group, chosen freely at reset and then held.
+       k-induction proves it in about 12 s.
    * - ``free_list``
      - ``bj_bm_free_list`` with ``BJ_FORMAL`` (4 rows a bank, 32 cells)
      - A row handed out is never owned already, the free count equals the
@@ -1051,6 +1054,9 @@ the tail drops, the frame counts, that a valid head belongs to a non-empty
 queue, that each pop shows exactly the oldest copy accepted into that queue
 (fanout and edit included), and that the free count plus the queued copies
 stay within one pending return per queue of the pool.
+``bj_fwd_assert_arbiter`` (``rtl/fwd/``, bound by ``tb_fwd_pipeline``)
+checks the two arbiter bounds, leaving out the grant slots that a VLAN table
+write skips.
 ``bj_tx_assert_lag`` and ``bj_tx_assert_select`` (``rtl/tx/``, bound by
 ``tb_tx_port``) check the fit rule, the freshness and the stable front entry,
 and the other side's class at a start.
@@ -1079,7 +1085,11 @@ the tree), and each failed there.
        because the pool is dry is not flagged
      - Fails in the base case at step 16, after the pool has run dry
 
-None of these jobs proves a cycle bound, so there is no tighter run.
+The ``fwd_arbiter`` bounds are exact. With ``BJ_FV_TIGHT_EXPRESS`` the
+express bound is 12 and with ``BJ_FV_TIGHT_PREEMPT`` the preemptable bound
+is 26, and each run fails with a counterexample. The arbiter that alternated
+the groups after every express grant had bounds of 17 and 18 counted the
+same way.
 
 The older rules are concurrent assertions in the units themselves
 (``ReadCountNotPastFanout``, ``FreeListCountExact``, ``SelNoPreStartUnderHold``,

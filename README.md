@@ -165,11 +165,14 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   failing tests above show.
 - Cut-through latency: the specification's stage-by-stage worst case from
   1 Gb/s in to 1 Gb/s out, with every express header arriving at once, adds
-  up to 76 cycles, 12 over the target. The forwarding arbiter's owed
-  preemptable grant costs express headers up to 8 cycles, and a version that
-  lets nine express grants pass first could not be proved (bounds of 9 and
-  90 cycles stayed undecided after 40 minutes), so the arbiter is unchanged.
-  The worst measured figure is in the table above.
+  up to 71 cycles, 7 over the target. The forwarding arbiter now lets two
+  express grants pass a waiting preemptable header before it serves one,
+  which brings the express wait from 17 to 13 cycles and the preemptable
+  wait from 18 to 27 (both exact, `fwd_arbiter`). No arbiter can do much
+  better, because the express headers of eight ports arriving together need
+  eight cycles of a pipeline that takes one header a cycle, so the target
+  needs a shorter path after the handshake. The worst measured figure is in
+  the table above.
 - Express isolation at commit is strict: express contexts always go first,
   so a sustained express overload can hold preemptable frames at commit
   without bound. Express isolation under a preemptable storm also relies on
