@@ -105,6 +105,8 @@ module bj_psfp
   bj_psfp_sid u_sid (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .init_i      (!init_done_q),
+      .init_addr_i (init_addr_q),
       .look_valid_i(look_valid_i),
       .look_key_i  (look_key_i),
       .hit_valid_o (sid_hit_valid),

@@ -41,18 +41,15 @@ package bj_psfp_pkg;
     bj_sid_key_t             key;
   } bj_sid_entry_t;
 
-  // What the TCAM keeps of an entry; the handle is held apart
+  // Bits of the tuple that an entry compares, one care bit for the EtherType
   typedef struct packed {
-    logic             valid;
-    logic             mode;
-    logic             tagged_care;
-    logic             etype_care;
-    logic [PCP_W-1:0] pcp_mask;
-    logic [VID_W-1:0] vid_mask;
-    logic [MAC_W-1:0] sa_mask;
-    logic [MAC_W-1:0] da_mask;
-    bj_sid_key_t      key;
-  } bj_sid_match_t;
+    logic             is_tagged;
+    logic             etype;
+    logic [PCP_W-1:0] pcp;
+    logic [VID_W-1:0] vid;
+    logic [MAC_W-1:0] sa;
+    logic [MAC_W-1:0] da;
+  } bj_sid_care_t;
 
   // Stream filter entry, bits [35:0] of the table data
   typedef struct packed {

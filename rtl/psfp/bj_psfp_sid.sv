@@ -1,9 +1,8 @@
-// Stream identification: 256 key and mask entries in flops, compared with
-// every header's tuple at once, lowest index winning. The match vector is
-// registered, then each group of 16 picks its first hit and that entry's
-// handle, then the first group wins. An entry's handle is written one cycle
-// after its key and mask, because the handle is read one stage after the
-// compare, so a lookup sees the whole old entry or the whole new one.
+// Stream identification: 256 key and care entries in flops, compared with
+// every header's tuple at once, lowest index winning. The care bits are
+// built from the mode and masks when an entry is written, so the compare is
+// only an XOR and a mask per bit. Table reads come from a copy of the whole
+// entry in a RAM, which also holds the masks and mode as written.
 
 `include "bj_assert.svh"
 
@@ -13,13 +12,16 @@ module bj_psfp_sid
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    // Clearing of the read copy after reset
+    input  logic                             init_i,
+    input  logic          [   SID_IDX_W-1:0] init_addr_i,
     // Lookup, result four cycles later
     input  logic                             look_valid_i,
     input  bj_sid_key_t                      look_key_i,
     output logic                             hit_valid_o,
     output logic                             hit_o,
     output logic          [SID_HANDLE_W-1:0] handle_o,
-    // Table access
+    // Table access, read data one cycle after the read
     input  logic                             write_i,
     input  logic                             read_i,
     input  logic          [   SID_IDX_W-1:0] index_i,
@@ -27,100 +29,105 @@ module bj_psfp_sid
     output bj_sid_entry_t                    rdata_o
 );
 
-  // Entries
-  bj_sid_match_t [NUM_STREAM_IDS-1:0] entry_q;
+  // Care bits of a written entry. DA plus VID mode is a fixed mask.
+  bj_sid_care_t write_care;
+  bj_sid_key_t write_key;
+
+  always_comb begin
+    write_care.is_tagged = wdata_i.tagged_care;
+    if (wdata_i.mode) begin
+      write_care.etype = 1'b0;
+      write_care.pcp   = '0;
+      write_care.vid   = '1;
+      write_care.sa    = '0;
+      write_care.da    = '1;
+    end else begin
+      write_care.etype = wdata_i.etype_care;
+      write_care.pcp   = wdata_i.pcp_mask;
+      write_care.vid   = wdata_i.vid_mask;
+      write_care.sa    = wdata_i.sa_mask;
+      write_care.da    = wdata_i.da_mask;
+    end
+    write_key = wdata_i.key;
+  end
+
+  // Entries. The handle is written one cycle after the key, because it is
+  // read one stage after the compare, so a lookup sees the whole old entry
+  // or the whole new one.
+  logic [NUM_STREAM_IDS-1:0] valid_q;
+  bj_sid_care_t [NUM_STREAM_IDS-1:0] care_q;
+  bj_sid_key_t [NUM_STREAM_IDS-1:0] key_q;
   logic [NUM_STREAM_IDS-1:0][SID_HANDLE_W-1:0] handle_q;
   logic handle_write_q;
   logic [SID_IDX_W-1:0] handle_index_q;
   logic [SID_HANDLE_W-1:0] handle_data_q;
-  bj_sid_match_t write_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      handle_write_q <= 1'b0;
+    end else begin
+      if (write_i) valid_q[index_i] <= wdata_i.valid;
+      handle_write_q <= write_i;
+    end
+  end
+
+  // Key, care and handle need no reset, because a clear valid bit hides them
+  always_ff @(posedge clk_i) begin
+    if (write_i) begin
+      care_q[index_i] <= write_care;
+      key_q[index_i]  <= write_key;
+      handle_index_q  <= index_i;
+      handle_data_q   <= wdata_i.handle;
+    end
+    if (handle_write_q) handle_q[handle_index_q] <= handle_data_q;
+  end
+
+  // Read copy
+  bj_sid_entry_t copy_wdata;
 
   always_comb begin
-    write_entry.valid       = wdata_i.valid;
-    write_entry.mode        = wdata_i.mode;
-    write_entry.tagged_care = wdata_i.tagged_care;
-    write_entry.etype_care  = wdata_i.etype_care;
-    write_entry.pcp_mask    = wdata_i.pcp_mask;
-    write_entry.vid_mask    = wdata_i.vid_mask;
-    write_entry.sa_mask     = wdata_i.sa_mask;
-    write_entry.da_mask     = wdata_i.da_mask;
-    write_entry.key         = wdata_i.key;
+    copy_wdata = init_i ? '0 : wdata_i;
+    copy_wdata.reserved = '0;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < NUM_STREAM_IDS; i++) begin
-        entry_q[i]  <= '0;
-        handle_q[i] <= '0;
-      end
-      handle_write_q <= 1'b0;
-      handle_index_q <= '0;
-      handle_data_q  <= '0;
-    end else begin
-      if (write_i) entry_q[index_i] <= write_entry;
-      handle_write_q <= write_i;
-      if (write_i) begin
-        handle_index_q <= index_i;
-        handle_data_q  <= wdata_i.handle;
-      end
-      if (handle_write_q) handle_q[handle_index_q] <= handle_data_q;
-    end
-  end
+  bj_ram_sp #(
+      .DEPTH(NUM_STREAM_IDS),
+      .WIDTH($bits(bj_sid_entry_t))
+  ) u_copy (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (init_i || write_i || read_i),
+      .we_i   (init_i || write_i),
+      .addr_i (init_i ? init_addr_i : index_i),
+      .wdata_i(copy_wdata),
+      .rdata_o(rdata_o)
+  );
 
-  // Read back
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rdata_o <= '0;
-    end else if (read_i) begin
-      rdata_o             <= '0;
-      rdata_o.valid       <= entry_q[index_i].valid;
-      rdata_o.mode        <= entry_q[index_i].mode;
-      rdata_o.handle      <= handle_q[index_i];
-      rdata_o.tagged_care <= entry_q[index_i].tagged_care;
-      rdata_o.etype_care  <= entry_q[index_i].etype_care;
-      rdata_o.pcp_mask    <= entry_q[index_i].pcp_mask;
-      rdata_o.vid_mask    <= entry_q[index_i].vid_mask;
-      rdata_o.sa_mask     <= entry_q[index_i].sa_mask;
-      rdata_o.da_mask     <= entry_q[index_i].da_mask;
-      rdata_o.key         <= entry_q[index_i].key;
-    end
-  end
-
-  logic unused_reserved;
-  assign unused_reserved = ^wdata_i.reserved;
-
-  // Key
+  // Lookup key
   logic key_valid_q;
-  bj_sid_key_t key_q;
+  bj_sid_key_t look_key_q;
 
   always_ff @(posedge clk_i) begin
-    key_q <= look_key_i;
+    look_key_q <= look_key_i;
   end
 
-  // Compare. DA plus VID mode is a fixed mask over the same key.
+  // Compare
   logic [NUM_STREAM_IDS-1:0] match;
   logic [NUM_STREAM_IDS-1:0] match_q;
   logic match_valid_q;
 
-  bj_sid_key_t [NUM_STREAM_IDS-1:0] care;
-
   always_comb begin
     for (int i = 0; i < NUM_STREAM_IDS; i++) begin
-      care[i].is_tagged = entry_q[i].tagged_care;
-      if (entry_q[i].mode) begin
-        care[i].etype = '0;
-        care[i].pcp   = '0;
-        care[i].vid   = '1;
-        care[i].sa    = '0;
-        care[i].da    = '1;
-      end else begin
-        care[i].etype = {16{entry_q[i].etype_care}};
-        care[i].pcp   = entry_q[i].pcp_mask;
-        care[i].vid   = entry_q[i].vid_mask;
-        care[i].sa    = entry_q[i].sa_mask;
-        care[i].da    = entry_q[i].da_mask;
-      end
-      match[i] = entry_q[i].valid && ((key_q ^ entry_q[i].key) & care[i]) == '0;
+      bj_sid_key_t diff;
+      diff = look_key_q ^ key_q[i];
+      match[i] = valid_q[i] &&
+          !(care_q[i].is_tagged && diff.is_tagged) &&
+          !(care_q[i].etype && |diff.etype) &&
+          ((diff.pcp & care_q[i].pcp) == '0) &&
+          ((diff.vid & care_q[i].vid) == '0) &&
+          ((diff.sa & care_q[i].sa) == '0) &&
+          ((diff.da & care_q[i].da) == '0);
     end
   end
 
@@ -195,6 +202,7 @@ module bj_psfp_sid
   assign handle_o = out_handle_q;
 
   `BJ_ASSERT(SidOneAccess, !(write_i && read_i))
+  `BJ_ASSERT(SidNoAccessInInit, init_i |-> !write_i && !read_i)
   `BJ_ASSERT_KNOWN(SidHitKnown, hit_o)
   `BJ_ASSERT(SidHandleKnown, hit_o |-> !$isunknown(handle_o))
 
