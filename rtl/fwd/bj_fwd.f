@@ -5,6 +5,7 @@ rtl/fwd/bj_fwd_index_table.sv
 rtl/fwd/bj_fwd_fdb.sv
 rtl/fwd/bj_fwd_fdb_engine.sv
 rtl/fwd/bj_fwd_age.sv
+rtl/fwd/bj_fwd_hit_ram.sv
 rtl/fwd/bj_fwd_age_hits.sv
 rtl/fwd/bj_fwd_result.sv
 rtl/fwd/bj_fwd_pipeline.sv

@@ -2,7 +2,8 @@
 // entry, so every writer owns a write port: lookups set bits in the bank of
 // the current period while the scan reads and clears the bank of the period
 // before. The banks swap at each tick, by which time the scan has cleared
-// the old one.
+// the old one. A bank word holds the way bits of 16 sets, and the write
+// mask picks the bits a hit sets or a scan step clears.
 
 `include "bj_assert.svh"
 
@@ -31,9 +32,16 @@ module bj_fwd_age_hits
 
   localparam int NumSides = 2;
   localparam int NumBanks = 2;
+  localparam int WordW = 64;
+  localparam int Lanes = WordW / FDB_WAYS;
+  localparam int LaneW = $clog2(Lanes);
+  localparam int Words = FDB_SETS / Lanes;
+  localparam int WordAddrW = FDB_SET_W - LaneW;
 
   bj_fdb_hit_t [NumSides-1:0] record_q;
   logic read_parity_q;
+  logic [LaneW-1:0] read_lane_q;
+  logic [NumSides-1:0][NumBanks-1:0][WordW-1:0] word_data;
   logic [NumSides-1:0][NumBanks-1:0][FDB_WAYS-1:0] bit_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -46,39 +54,56 @@ module bj_fwd_age_hits
   end
 
   always_ff @(posedge clk_i) begin
-    if (scan_read_i) read_parity_q <= parity_i;
+    if (scan_read_i) begin
+      read_parity_q <= parity_i;
+      read_lane_q <= LaneW'(scan_set_i);
+    end
   end
 
-  // One single-bit RAM per side, bank and way
+  // One masked RAM per side and bank
   for (genvar side = 0; side < NumSides; side++) begin : g_side
     for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-      for (genvar w = 0; w < FDB_WAYS; w++) begin : g_way
-        logic is_cur;
-        logic hit_write;
-        logic clear_write;
-        logic we;
-        logic [FDB_SET_W-1:0] waddr;
+      logic is_cur;
+      logic hit_write;
+      logic clear_write;
+      logic we;
+      logic [FDB_SET_W-1:0] wset;
+      logic [WordW-1:0] wmask;
 
-        assign is_cur = parity_i == bank[0];
-        assign hit_write = is_cur && record_q[side].valid && record_q[side].way == FDB_WAY_W'(w);
-        assign clear_write = !is_cur && scan_read_i;
-        assign we = init_i || hit_write || clear_write;
-        assign waddr = init_i ? init_set_i : hit_write ? record_q[side].set : scan_set_i;
+      assign is_cur = parity_i == bank[0];
+      assign hit_write = is_cur && record_q[side].valid;
+      assign clear_write = !is_cur && scan_read_i;
+      assign we = init_i || hit_write || clear_write;
+      assign wset = init_i ? init_set_i : hit_write ? record_q[side].set : scan_set_i;
 
-        bj_ram_tp #(
-            .DEPTH(FDB_SETS),
-            .WIDTH(1)
-        ) u_bits (
-            .clk_i  (clk_i),
-            .rst_ni (rst_ni),
-            .we_i   (we),
-            .waddr_i(waddr),
-            .wdata_i(!init_i && is_cur),
-            .re_i   (scan_read_i),
-            .raddr_i(scan_set_i),
-            .rdata_o(bit_data[side][bank][w])
-        );
+      // The whole word at init, the way of a hit, or every way of the set
+      always_comb begin
+        wmask = '0;
+        if (init_i) begin
+          wmask = '1;
+        end else if (hit_write) begin
+          wmask[{LaneW'(wset), record_q[side].way}] = 1'b1;
+        end else begin
+          wmask[LaneW'(wset)*FDB_WAYS+:FDB_WAYS] = '1;
+        end
       end
+
+      bj_fwd_hit_ram #(
+          .DEPTH(Words),
+          .WIDTH(WordW)
+      ) u_bits (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .we_i   (we),
+          .waddr_i(WordAddrW'(wset >> LaneW)),
+          .wmask_i(wmask),
+          .wdata_i({WordW{!init_i && is_cur}}),
+          .re_i   (scan_read_i),
+          .raddr_i(WordAddrW'(scan_set_i >> LaneW)),
+          .rdata_o(word_data[side][bank])
+      );
+
+      assign bit_data[side][bank] = word_data[side][bank][read_lane_q*FDB_WAYS+:FDB_WAYS];
     end
   end
 

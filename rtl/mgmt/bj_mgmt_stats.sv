@@ -199,12 +199,16 @@ module bj_mgmt_stats
         rx = rx_q[NUM_SIDES*p+side];
         tx = tx_q[NUM_SIDES*p+side];
 
-        // Receive
+        // Receive. Each possible target field gets a fixed index, because a
+        // field picked by the cast or class costs a read and write mux over
+        // the whole row for every stream.
         bucket = size_bucket(rx.len);
         if (rx.frame) begin
           rx_event[p][RX_FRAMES_EXP+side] += inc_t'(1);
           rx_event[p][RX_OCTETS] += inc_t'(rx.len);
-          rx_event[p][RX_UNICAST+int'(rx.cast)] += inc_t'(1);
+          for (int k = 0; k <= int'(CAST_BROADCAST); k++) begin
+            rx_event[p][RX_UNICAST+k] += inc_t'(int'(rx.cast) == k);
+          end
           for (int b = 0; b < NUM_SIZE_BUCKETS; b++) rx_event[p][RX_SIZE_64+b] += inc_t'(bucket[b]);
         end
         rx_event[p][RX_DROP_ADMISSION] += inc_t'(rx.drop_admission);
@@ -222,11 +226,17 @@ module bj_mgmt_stats
         if (tx.frame) begin
           tx_event[p][TX_FRAMES_EXP+side] += inc_t'(1);
           tx_event[p][TX_OCTETS] += inc_t'(tx.len);
-          tx_event[p][TX_UNICAST+int'(tx.cast)] += inc_t'(1);
+          for (int k = 0; k <= int'(CAST_BROADCAST); k++) begin
+            tx_event[p][TX_UNICAST+k] += inc_t'(int'(tx.cast) == k);
+          end
           for (int b = 0; b < NUM_SIZE_BUCKETS; b++) tx_event[p][TX_SIZE_64+b] += inc_t'(bucket[b]);
           tx_event[p][TX_ERR] += inc_t'(tx.err);
-          class_event[p][CLASS_FRAMES+int'(tx.tclass)] += inc_t'(1);
-          class_event[p][CLASS_OCTETS+int'(tx.tclass)] += inc_t'(tx.len);
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if (tx.tclass == CLASS_W'(c)) begin
+              class_event[p][CLASS_FRAMES+c] += inc_t'(1);
+              class_event[p][CLASS_OCTETS+c] += inc_t'(tx.len);
+            end
+          end
         end
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
