@@ -64,11 +64,13 @@ module bj_mgmt_stat_merge
 
   assign take = any_pending && !hold_i;
 
-  // Accumulate
+  // Accumulate. A narrow field takes only the low bits of its event, so
+  // that its adder is as narrow as its accumulator.
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
       for (int f = 0; f < FIELDS; f++) begin
-        acc_sum[r][f] = (take && grant[r] ? '0 : {1'b0, acc_q[r][f]}) + {1'b0, event_i[r][f]};
+        acc_sum[r][f] = (take && grant[r] ? '0 : {1'b0, acc_q[r][f]}) +
+            {1'b0, event_i[r][f] & field_mask[f]};
       end
     end
   end
@@ -89,7 +91,8 @@ module bj_mgmt_stat_merge
   assign upd_row_o   = grant_row;
   assign upd_incr_o  = acc_q[grant_row];
 
-  // An accumulator that overflowed would lose events
+  // An accumulator that overflowed, or an event too wide for its field,
+  // would lose events
   logic overflow;
 
   always_comb begin
@@ -97,6 +100,7 @@ module bj_mgmt_stat_merge
     for (int r = 0; r < ROWS; r++) begin
       for (int f = 0; f < FIELDS; f++) begin
         if ((acc_sum[r][f] & ~{1'b0, field_mask[f]}) != '0) overflow = 1'b1;
+        if ((event_i[r][f] & ~field_mask[f]) != '0) overflow = 1'b1;
       end
     end
   end

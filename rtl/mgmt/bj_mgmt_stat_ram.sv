@@ -13,9 +13,11 @@ module bj_mgmt_stat_ram
   import bj_pkg::*;
   import bj_mgmt_pkg::*;
 #(
-    parameter  int ROWS   = 16,
-    parameter  int FIELDS = 4,
-    localparam int RowW   = ROWS > 1 ? $clog2(ROWS) : 1
+    parameter  int                ROWS   = 16,
+    parameter  int                FIELDS = 4,
+    // Fields that add octets and take the whole increment width
+    parameter  logic [FIELDS-1:0] WIDE   = '0,
+    localparam int                RowW   = ROWS > 1 ? $clog2(ROWS) : 1
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -132,12 +134,21 @@ module bj_mgmt_stat_ram
     end
   end
 
+  // Increments of narrow fields never need more than the accumulator width
+  localparam logic [STAT_INC_W-1:0] NarrowMask = STAT_INC_W'((1 << STAT_COUNT_ACC_W) - 1);
+
+  incr_t op_incr;
+
+  always_comb begin
+    for (int f = 0; f < FIELDS; f++) op_incr[f] = op_incr_i[f] & (WIDE[f] ? '1 : NarrowMask);
+  end
+
   // Pipeline data, qualified by the valid and live flags above
   always_ff @(posedge clk_i) begin
     s1_read_q <= op_read_i;
     s1_zero_q <= stale_q[op_row_i];
     s1_row_q  <= op_row_i;
-    s1_incr_q <= op_incr_i;
+    s1_incr_q <= op_incr;
 
     s2_read_q <= s1_read_q;
     s2_zero_q <= s1_zero_q;
@@ -161,6 +172,7 @@ module bj_mgmt_stat_ram
   // Assertions
   `BJ_ASSERT(op_row_in_range, op_valid_i |-> 32'(op_row_i) < ROWS)
   `BJ_ASSERT(read_has_no_increment, op_valid_i && op_read_i |-> op_incr_i == '0)
+  `BJ_ASSERT(narrow_increment_fits, op_valid_i |-> op_incr == op_incr_i)
   `BJ_ASSERT(read_returns, op_valid_i && op_read_i |-> ##3 rd_valid_o)
   `BJ_ASSERT_KNOWN(op_valid_known, op_valid_i)
   `BJ_ASSERT_KNOWN(clear_known, clear_i)

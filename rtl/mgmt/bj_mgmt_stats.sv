@@ -199,17 +199,17 @@ module bj_mgmt_stats
         rx = rx_q[NUM_SIDES*p+side];
         tx = tx_q[NUM_SIDES*p+side];
 
-        // Receive. Each possible target field gets a fixed index, because a
-        // field picked by the cast or class costs a read and write mux over
-        // the whole row for every stream.
+        // Every field adds a narrow term per stream at a fixed index. A field
+        // picked by the cast or class, or a sum under an if, would cost a
+        // mux over the whole increment width for each stream.
         bucket = size_bucket(rx.len);
-        if (rx.frame) begin
-          rx_event[p][RX_FRAMES_EXP+side] += inc_t'(1);
-          rx_event[p][RX_OCTETS] += inc_t'(rx.len);
-          for (int k = 0; k <= int'(CAST_BROADCAST); k++) begin
-            rx_event[p][RX_UNICAST+k] += inc_t'(int'(rx.cast) == k);
-          end
-          for (int b = 0; b < NUM_SIZE_BUCKETS; b++) rx_event[p][RX_SIZE_64+b] += inc_t'(bucket[b]);
+        rx_event[p][RX_FRAMES_EXP+side] += inc_t'(rx.frame);
+        rx_event[p][RX_OCTETS] += inc_t'(rx.len & {LEN_W{rx.frame}});
+        for (int k = 0; k <= int'(CAST_BROADCAST); k++) begin
+          rx_event[p][RX_UNICAST+k] += inc_t'(rx.frame && int'(rx.cast) == k);
+        end
+        for (int b = 0; b < NUM_SIZE_BUCKETS; b++) begin
+          rx_event[p][RX_SIZE_64+b] += inc_t'(rx.frame && bucket[b]);
         end
         rx_event[p][RX_DROP_ADMISSION] += inc_t'(rx.drop_admission);
         rx_event[p][RX_DROP_COMMIT_FULL] += inc_t'(rx.drop_commit_full);
@@ -223,20 +223,20 @@ module bj_mgmt_stats
 
         // Transmit
         bucket = size_bucket(tx.len);
-        if (tx.frame) begin
-          tx_event[p][TX_FRAMES_EXP+side] += inc_t'(1);
-          tx_event[p][TX_OCTETS] += inc_t'(tx.len);
-          for (int k = 0; k <= int'(CAST_BROADCAST); k++) begin
-            tx_event[p][TX_UNICAST+k] += inc_t'(int'(tx.cast) == k);
-          end
-          for (int b = 0; b < NUM_SIZE_BUCKETS; b++) tx_event[p][TX_SIZE_64+b] += inc_t'(bucket[b]);
-          tx_event[p][TX_ERR] += inc_t'(tx.err);
-          for (int c = 0; c < NUM_CLASSES; c++) begin
-            if (tx.tclass == CLASS_W'(c)) begin
-              class_event[p][CLASS_FRAMES+c] += inc_t'(1);
-              class_event[p][CLASS_OCTETS+c] += inc_t'(tx.len);
-            end
-          end
+        tx_event[p][TX_FRAMES_EXP+side] += inc_t'(tx.frame);
+        tx_event[p][TX_OCTETS] += inc_t'(tx.len & {LEN_W{tx.frame}});
+        for (int k = 0; k <= int'(CAST_BROADCAST); k++) begin
+          tx_event[p][TX_UNICAST+k] += inc_t'(tx.frame && int'(tx.cast) == k);
+        end
+        for (int b = 0; b < NUM_SIZE_BUCKETS; b++) begin
+          tx_event[p][TX_SIZE_64+b] += inc_t'(tx.frame && bucket[b]);
+        end
+        tx_event[p][TX_ERR] += inc_t'(tx.frame && tx.err);
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          logic in_class;
+          in_class = tx.frame && tx.tclass == CLASS_W'(c);
+          class_event[p][CLASS_FRAMES+c] += inc_t'(in_class);
+          class_event[p][CLASS_OCTETS+c] += inc_t'(tx.len & {LEN_W{in_class}});
         end
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -396,7 +396,8 @@ module bj_mgmt_stats
 
   bj_mgmt_stat_ram #(
       .ROWS  (NUM_PORTS),
-      .FIELDS(NUM_RX_COUNTERS)
+      .FIELDS(NUM_RX_COUNTERS),
+      .WIDE  (RxWide)
   ) u_rx_ram (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -426,7 +427,8 @@ module bj_mgmt_stats
 
   bj_mgmt_stat_ram #(
       .ROWS  (NUM_PORTS),
-      .FIELDS(NUM_TX_COUNTERS)
+      .FIELDS(NUM_TX_COUNTERS),
+      .WIDE  (TxWide)
   ) u_tx_ram (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -456,7 +458,8 @@ module bj_mgmt_stats
 
   bj_mgmt_stat_ram #(
       .ROWS  (NUM_PORTS),
-      .FIELDS(NUM_CLASS_COUNTERS)
+      .FIELDS(NUM_CLASS_COUNTERS),
+      .WIDE  (ClassWide)
   ) u_class_ram (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),

@@ -95,6 +95,31 @@ module tb_psfp;
   bj_sid_entry_t sid_m[NUM_STREAM_IDS];
   bj_filter_entry_t filter_m[NUM_FILTERS];
   bit blocked_m[NUM_FILTERS];
+
+  // The oversize block of a filter as policing sees it. A filter write loads
+  // the enable and clears the block in its table write cycle, the cycle
+  // before its response, so frames in stage 1 up to that cycle still see the
+  // old state, and a block set in that cycle stays.
+  typedef struct {
+    int index;
+    bit enable;
+    int c;
+  } block_write_t;
+
+  bit block_enable_m[NUM_FILTERS];
+  int block_set_at[NUM_FILTERS];
+  block_write_t block_writes[$];
+  int tbl_rsp_cycle;
+  int sdu_drops = 0;
+
+  function automatic void apply_block_writes(input int upto);
+    while (block_writes.size() > 0 && block_writes[0].c < upto) begin
+      block_write_t w;
+      w = block_writes.pop_front();
+      block_enable_m[w.index] = w.enable;
+      if (block_set_at[w.index] != w.c) blocked_m[w.index] = 0;
+    end
+  endfunction
   bj_meter_cfg_t meter_m[NUM_METERS];
 
   // Last stream identification write, for lookups that overlap it
@@ -309,10 +334,14 @@ module tb_psfp;
     stat_valid = q.psfp;
     result = PSFP_PASS;
     yellow = 0;
+    apply_block_writes(p + 1);
     if (!q.psfp) return;
     oversize = q.max_sdu != 0 && q.len > q.max_sdu;
     sdu_bad = oversize || blocked_m[q.filter];
-    if (!q.early_drop && oversize && filter_m[q.filter].block_oversize) blocked_m[q.filter] = 1;
+    if (!q.early_drop && oversize && block_enable_m[q.filter]) begin
+      blocked_m[q.filter] = 1;
+      block_set_at[q.filter] = p + 1;
+    end
     reach = !q.early_drop && !sdu_bad;
     gate_drop = 0;
     if (reach) begin
@@ -379,6 +408,7 @@ module tb_psfp;
             stat.result.name()
             ));
         if (yellow) yellow_frames++;
+        if (stat_valid && result == PSFP_DROP_SDU) sdu_drops++;
         if (stat_valid && result == PSFP_PASS) begin
           pass_octets += r.req.len;
           pass_frames++;
@@ -420,6 +450,7 @@ module tb_psfp;
       @(negedge clk);
       if (cycle - start > 200) $fatal(1, "tb_psfp: no table response");
     end
+    tbl_rsp_cycle = cycle;
     err   = tbl_rsp.err;
     rdata = tbl_rsp.rdata;
     @(negedge clk);
@@ -450,7 +481,7 @@ module tb_psfp;
     tbl_op(TBL_FILTER, TBL_OP_WRITE, index, {220'($urandom), f}, err, rdata);
     filter_write_cycle = cycle;
     filter_m[index] = f;
-    blocked_m[index] = 0;
+    block_writes.push_back('{index: index, enable: f.block_oversize, c: tbl_rsp_cycle - 1});
     check(!err && rdata == '0, "filter write");
   endtask
 
@@ -506,10 +537,13 @@ module tb_psfp;
 
   // Every table and register is zero after reset
   function automatic void reset_models();
+    block_writes.delete();
     for (int i = 0; i < NUM_STREAM_IDS; i++) sid_m[i] = '0;
     for (int i = 0; i < NUM_FILTERS; i++) begin
       filter_m[i]  = '0;
       blocked_m[i] = 0;
+      block_enable_m[i] = 0;
+      block_set_at[i] = -1;
     end
     for (int i = 0; i < NUM_METERS; i++) begin
       meter_m[i] = '0;
@@ -951,6 +985,50 @@ module tb_psfp;
     idle(12);
   endtask
 
+  // Filter writes that clear a block while frames of the filter reach stage
+  // 1 in every cycle around the write
+  task automatic block_write_race();
+    bj_filter_entry_t f;
+    bj_police_req_t q;
+    int drops_before;
+    int passes_before;
+    f = '0;
+    f.enable = 1'b1;
+    f.block_oversize = 1'b1;
+    f.sgate = 6'd51;
+    f.max_sdu = LEN_W'(500);
+    filter_write(62, f);
+    q = '0;
+    q.psfp = 1'b1;
+    q.sgate = 6'd51;
+    q.max_sdu = LEN_W'(500);
+    q.filter = 8'd62;
+    drops_before = sdu_drops;
+    passes_before = pass_frames;
+    for (int round = 0; round < 6; round++) begin
+      q.len = LEN_W'(501);
+      send_frame(q);
+      idle(12);
+      fork
+        filter_write(62, f);
+        begin
+          for (int i = 0; i < 16; i++) begin
+            @(negedge clk);
+            q.len = LEN_W'($urandom_range(64, 500));
+            offer(q, 1);
+          end
+          @(negedge clk);
+          pol_valid = 1'b0;
+        end
+      join
+      idle(12);
+    end
+    check(sdu_drops - drops_before >= 6 * 4 && pass_frames - passes_before >= 6 * 4,
+          $sformatf("block write race: %0d frames blocked, %0d passed",
+                    sdu_drops - drops_before, pass_frames - passes_before));
+    filter_write(62, '0);
+  endtask
+
   // Wildcard filters by priority for headers that match no identification
   // entry, with filters and entries rewritten under the lookups
   function automatic bj_filter_entry_t random_filter(input int wild_percent);
@@ -1052,6 +1130,58 @@ module tb_psfp;
     for (int h = 0; h < NUM_FILTERS; h++) filter_write(h, '0);
   endtask
 
+  // Filter writes against headers one to three cycles ahead of them. Filter
+  // 20 is the only wildcard of priority 5, and every rewrite moves it in or
+  // out of the wildcards and changes its gate. A header that compared the
+  // old flags must then read the old entry, and one that compared the new
+  // flags the new entry, so a table write that lands early shows as a
+  // header with the old filter and the new gate. The model knows only the
+  // last write, so writes are spaced beyond its window.
+  task automatic wildcard_write_race();
+    bj_filter_entry_t f;
+    int wild_before;
+    bit writing;
+
+    for (int i = 0; i < NUM_STREAM_IDS; i++) sid_write(i, '0);
+    for (int h = 0; h < NUM_FILTERS; h++) filter_write(h, '0);
+    f = '0;
+    f.enable = 1'b1;
+    f.wildcard_en = 1'b1;
+    f.pcp = 3'd5;
+    f.sgate = 6'd40;
+    filter_write(20, f);
+    wild_before = wild_hits;
+    writing = 1'b1;
+    fork
+      begin
+        while (writing) begin
+          @(negedge clk);
+          look_valid = 1'b1;
+          look_key = random_key(4);
+          look_key.pcp = 3'd5;
+          look_dei = 1'($urandom);
+        end
+        @(negedge clk);
+        look_valid = 1'b0;
+      end
+      begin
+        idle(8);
+        for (int i = 0; i < 60; i++) begin
+          f.wildcard_en = 1'(i % 2);
+          f.pcp = i % 4 == 2 ? 3'd6 : 3'd5;
+          f.sgate = 6'(41 + i % 16);
+          filter_write(20, f);
+          idle($urandom_range(15, 12));
+        end
+        writing = 1'b0;
+      end
+    join
+    idle(20);
+    check(wild_hits - wild_before > 150, $sformatf("only %0d wildcard lookups beside the writes",
+                                                   wild_hits - wild_before));
+    filter_write(20, '0);
+  endtask
+
   // Reset in the middle of work. The read data of the filter table and the
   // gate check registers are not reset, so they still hold the last lookup
   // and the frame offered during reset; the first cycles after reset must
@@ -1106,8 +1236,9 @@ module tb_psfp;
   // Compared once the frames sent before have been policed
   task automatic check_ct_holds(input string where);
     idle(4);
+    apply_block_writes(cycle);
     for (int f = 0; f < NUM_FILTERS; f++) begin
-      bit want = filter_m[f].block_oversize || blocked_m[f];
+      bit want = block_enable_m[f] || blocked_m[f];
       check(ct_filter_hold[f] == want, $sformatf("%s: filter %0d cut-through hold %0b, want %0b",
                                                  where, f, ct_filter_hold[f], want));
       if (want) ct_holds_seen++;
@@ -1253,9 +1384,13 @@ module tb_psfp;
     check_ct_holds("gate closures");
     oversize_block();
     check_ct_holds("oversize block");
+    block_write_race();
+    check_ct_holds("block write race");
     check(ct_holds_seen > 0, "no filter or gate ever held cut-through back");
     wildcards();
     check_ct_holds("wildcards");
+    wildcard_write_race();
+    check_ct_holds("wildcard write race");
     reset_in_traffic();
     check_ct_holds("reset");
     idle(20);
