@@ -180,10 +180,20 @@ Aging
 
 Aging needs a "used" bit per entry that lookups set at up to two entries per
 cycle while a scan reads and clears them. Each lookup side (DA, SA) has two
-banks of single-bit RAMs, one per way, in ``bj_fwd_age_hits``. Lookups set
-bits in the bank of the current period and the scan reads and clears the
-bank of the period before, so every RAM has exactly one writer at a time.
-At full size that is 16 RAMs of 2,048 bits, which stay in flops.
+banks of hit bits in ``bj_fwd_age_hits``. Lookups set bits in the bank of
+the current period and the scan reads and clears the bank of the period
+before, so every bank has exactly one writer at a time.
+
+A bank is one ``bj_fwd_hit_ram``, a register file with a write mask. Its
+64-bit word holds the four way bits of 16 consecutive sets, so the word
+address is the set number without its low four bits. A hit writes a single
+bit under the mask, a scan step clears the four bits of its set, and the
+scan read picks the set's four bits out of the word a cycle later. At full
+size a bank is 128 words and fills exactly one ``fakeregfile_128x64`` tile.
+We wrote this wrapper because ``bj_ram_tp`` has no write mask, and without
+one a hit would have to read the word before writing it, which the scan's
+read port can't spare. The earlier layout, one 2,048-bit RAM per way, kept
+the 32,768 bits in flops.
 
 ``bj_fwd_age`` counts the period (``AGE_PERIOD`` times 1,024 cycles). At
 each tick it flips the bank parity and starts a scan. A tick that falls due

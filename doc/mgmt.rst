@@ -225,6 +225,15 @@ counter, so a count field needs 6 bits (up to 63, we need 24) and the octet
 fields 20 bits (up to 24 frames of 16,383 octets). The fields are asserted never
 to overflow, so no event is lost under any traffic, not only at line rate.
 
+A count field takes only the low 6 bits of its event and of the increment it
+hands to the pipeline, and the event vector sets each field at a fixed index
+with a narrow term per context (a frame flag, or the length masked by it).
+This keeps every count adder 6 bits wide, both in the accumulators and in
+stages 1 and 2 of the pipeline. An assertion checks that no event of a count
+field has a bit above those 6. A field chosen by the cast or class of a
+frame, or a 20-bit sum under a condition, would cost a 20-bit mux per
+context and field.
+
 The filter and gate groups get at most one filtering outcome per cycle, which
 goes straight into the pipeline. A read of these groups waits for a cycle
 without an outcome. At line rate with 64-octet frames at most 0.77 frames per

@@ -20,7 +20,8 @@ The unit has five parts.
    * - ``bj_psfp``
      - Table commands, header path, policing stages 1, 2 and 8, statistics
    * - ``bj_psfp_sid``
-     - Stream identification, 256 entries in flops
+     - Stream identification, 256 key and care entries in flops and a RAM
+       copy of the entries for table reads
    * - ``bj_psfp_wildcard``
      - ``WILDCARD``, ``ENABLE`` and ``PRIORITY`` of the 256 filters in flops,
        and the wildcard match by PCP
@@ -64,9 +65,16 @@ header whose own filter has ``WILDCARD`` set is not filtered, which is checked
 on the entry read at t+5. The wildcard flags are 256 x 4 flops, and the
 compare is a 3-bit equality per filter.
 
-The match of one entry is ``valid && ((key ^ entry.key) & care) == 0``, where
-``care`` is built from the entry's masks, or fixed to DA and VID (plus TAGGED
-when ``TAGGED_CARE`` is set) in ``MODE`` 1. The compare and the handle read
+The match of one entry is ``valid && ((key ^ entry.key) & care) == 0``. The
+care bits are built when the entry is written, from its masks, or fixed to
+DA and VID (plus TAGGED when ``TAGGED_CARE`` is set) in ``MODE`` 1, and the
+flops keep only the valid bit, the key, the care bits and the handle. The
+EtherType has one care bit for its 16 key bits. The masks and mode as written
+go to a ``bj_ram_sp`` copy of 256 whole entries (one ``fakeram7_256x256``),
+and a table read is answered from there, so the flops have no read mux.
+Building the care bits at the compare instead costs a mode mux on every
+mask bit of every entry, and reading the flops back costs a 256-way mux of
+251 bits. The compare and the handle read
 happen in different cycles, so a write that changed both at once could show
 a lookup the old key with the new handle. To avoid that, we write the key,
 masks, mode and valid bit in one cycle and the handle one cycle later. A lookup
@@ -211,9 +219,11 @@ it, so the top level ORs the responses of the units.
    * - Illegal operation or index
      - 2, with ``err``
 
-After reset the unit clears the filter table and both meter RAMs in 256
-cycles and then raises ``init_done_o``. The identification entries and all
-gate registers are flops with reset.
+After reset the unit clears the filter table, the identification copy and
+both meter RAMs in 256 cycles and then raises ``init_done_o``. The valid bits
+of the identification entries and all gate registers are flops with reset.
+The key, care and handle flops have none, because a clear valid bit hides
+them.
 
 Registers
 ---------

@@ -468,6 +468,11 @@ over all of them, for example the write address of the three FDB copies.
      - 1R1W
      - 4 and 6 tiles
      - 10
+   * - Stream identification read copy (``bj_psfp_sid``)
+     - 256 x 256
+     - 1RW
+     - 1 ``fakeram7_256x256``
+     - 1
    * - Receive port counters (``bj_mgmt_stats``)
      - 9 x 1,408
      - 1R1W
@@ -498,11 +503,11 @@ over all of them, for example the write address of the three FDB copies.
      - 1R1W
      - flops
      - 
-   * - Aging hit bits (``bj_fwd_age_hits``), 16 RAMs
-     - 2,048 x 1 each
+   * - Aging hit bits (``bj_fwd_age_hits``), 4 banks
+     - 128 x 64 each, with a write mask
      - 1R1W
-     - flops
-     - 
+     - 1 tile each
+     - 4
    * - Cell data, one per bank (``bj_bm_bank``), 8 RAMs
      - 2,048 x 630 each
      - 1RW
