@@ -196,6 +196,7 @@ module bj_mgmt_stats
         bj_rx_stat_t rx;
         bj_tx_stat_t tx;
         logic [NUM_SIZE_BUCKETS-1:0] bucket;
+        logic [LEN_W-1:0] octets;
         rx = rx_q[NUM_SIDES*p+side];
         tx = tx_q[NUM_SIDES*p+side];
 
@@ -204,7 +205,8 @@ module bj_mgmt_stats
         // mux over the whole increment width for each stream.
         bucket = size_bucket(rx.len);
         rx_event[p][RX_FRAMES_EXP+side] += inc_t'(rx.frame);
-        rx_event[p][RX_OCTETS] += inc_t'(rx.len & {LEN_W{rx.frame}});
+        octets = rx.len & {LEN_W{rx.frame}};
+        rx_event[p][RX_OCTETS] += inc_t'(octets);
         for (int k = 0; k <= int'(CAST_BROADCAST); k++) begin
           rx_event[p][RX_UNICAST+k] += inc_t'(rx.frame && int'(rx.cast) == k);
         end
@@ -224,7 +226,8 @@ module bj_mgmt_stats
         // Transmit
         bucket = size_bucket(tx.len);
         tx_event[p][TX_FRAMES_EXP+side] += inc_t'(tx.frame);
-        tx_event[p][TX_OCTETS] += inc_t'(tx.len & {LEN_W{tx.frame}});
+        octets = tx.len & {LEN_W{tx.frame}};
+        tx_event[p][TX_OCTETS] += inc_t'(octets);
         for (int k = 0; k <= int'(CAST_BROADCAST); k++) begin
           tx_event[p][TX_UNICAST+k] += inc_t'(tx.frame && int'(tx.cast) == k);
         end
@@ -235,8 +238,9 @@ module bj_mgmt_stats
         for (int c = 0; c < NUM_CLASSES; c++) begin
           logic in_class;
           in_class = tx.frame && tx.tclass == CLASS_W'(c);
+          octets = tx.len & {LEN_W{in_class}};
           class_event[p][CLASS_FRAMES+c] += inc_t'(in_class);
-          class_event[p][CLASS_OCTETS+c] += inc_t'(tx.len & {LEN_W{in_class}});
+          class_event[p][CLASS_OCTETS+c] += inc_t'(octets);
         end
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
