@@ -308,6 +308,55 @@ about 115,000). The worst netlist path runs from the time counter
 slots with their 64-bit comparators are what the next rework must take into
 shared RAM and shared logic.
 
+Filtering, forwarding and management after the area rework
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The budgets are 300,000 cells for ``bj_psfp`` and 200,000 each for
+``bj_fwd_pipeline`` and ``bj_mgmt``. Three structures held most of the cells
+of these units: the stream identification table's read mux and per-entry
+mode muxes (``u_sid``), the 32,768 aging hit bits in flops
+(``u_age_hits``), and the statistics event logic, which picked the counter
+of a frame's cast and class with a mux over the whole increment row. Each
+was reworked as the unit notes describe. ``make synth-unit`` was run once
+per unit on the commit named in the table, one Yosys job on a machine with
+a load average near 20, so the times are wall times under that load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Budget
+     - Yosys time
+     - WNS netlist
+     - WNS buffered
+     - Hold WNS
+     - Largest submodules (cells)
+   * - ``bj_fwd_pipeline``
+     - e3c38ea
+     - 71,715
+     - 200,000
+     - 6 min
+     - -1,312
+     - 1,353
+     - 67
+     - ``u_fdb`` 46,608 (the live-value tables of the three copies),
+       ``u_engine`` 13,536, ``u_age_hits`` 1,317 plus four tiles
+
+The forwarding pipeline was 292,426 cells before. Its netlist WNS comes from
+``init_done_o`` driving the write data of the four hit-bit tiles before any
+buffer is inserted (4 cells), as the FDB write address did before, and it
+is gone after buffering.
+
+``make synth-unit`` of ``bj_psfp`` and of ``bj_mgmt`` waited for a free
+synthesis slot for two hours and one hour and was then withdrawn, so both
+units have no figure after the rework yet. Their last measured figures are those of the unit table above
+(475,241 and 272,408 cells). In ``u_sid`` the flops now hold 242 bits per
+entry (valid, key and care bits) and feed only the compare, so the next run
+will show how far the compare and the write enables of those 62,000 flops
+still lie above the budget of ``bj_psfp``.
+
 Whole switch
 ~~~~~~~~~~~~
 
