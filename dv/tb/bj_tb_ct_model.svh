@@ -394,6 +394,7 @@ class bj_ct_model;
     longint rx_end;
     bit cut;
     bit long_frame;
+    if (observer != null) observer.copy_left(e, egress, side);
     if (e.stomp) begin
       stats.tx[egress][TXS_ERR]++;
       m.irq_event(IRQ_TX_ERR);

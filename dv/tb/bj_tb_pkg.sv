@@ -680,6 +680,21 @@ package bj_tb_pkg;
     endfunction
   endclass
 
+  // Decisions the coverage build samples; its own observer replaces this one
+  class bj_observer;
+    virtual function void frame_decided(bj_frame f, int tclass, logic [8:0] dest, int filter,
+                                        int err, bj_ct_frame fr);
+    endfunction
+
+    virtual function void copy_predicted(bj_expect e, octets_t received, bit kept);
+    endfunction
+
+    virtual function void copy_left(bj_expect e, int egress, int side);
+    endfunction
+  endclass
+
+  bj_observer observer;
+
   // Reference model of the switch
   class bj_ref_model;
     `include "bj_tb_learn_model.svh"
@@ -1243,6 +1258,7 @@ package bj_tb_pkg;
         ct_frame.stomp_cause = (err >= 0) ? DROP_RX_ERROR : DROP_MAX_SDU;
         ct_pred  = ct_frame.pred;
       end
+      if (observer != null) observer.frame_decided(f, cls, dest, flt, err, ct_frame);
       if (stomp && ct_pred == CT_STORED) return;
       if (stomp && ct_pred == CT_CUT) begin
         commit[(err >= 0) ? DROP_RX_ERROR : DROP_MAX_SDU]--;
@@ -1264,6 +1280,7 @@ package bj_tb_pkg;
           if (keep_all) e.data = d;
           else e.data = edit(d, kind, vlan[9+q], pcp, vid);
           if (flt >= 0 && !stomp && frame_yellow) e.data = mark_yellow(e.data);
+          if (observer != null) observer.copy_predicted(e, d, keep_all);
           if (q == MGMT_PORT) begin
             bj_time_value t;
             e.has_sb = 1;

@@ -9,3 +9,4 @@ dv/tb/bj_tb_tx_mac.sv
 dv/tb/bj_tb_mgmt_bfm.sv
 dv/tb/bj_tb_axil_master.sv
 dv/tb/tb_top.sv
+dv/tb/bj_tb_cover.sv

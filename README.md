@@ -92,7 +92,9 @@ loops and bad drivers, `make formal` runs the SymbiYosys proofs of
 test with assertions on and random initial state, and `make mutants` runs the
 planted faults of `dv/mutants`. `make synth` synthesizes the whole switch and
 `make pnr UNIT=<module>` lays out one unit (`doc/timing.rst`). `make coverage`
-is not written yet.
+builds the suite again with line coverage and the testbench's covergroups,
+runs the test list of `make test` and reports both per unit
+(`doc/verification.rst`).
 
 ## Measured results
 
