@@ -1099,6 +1099,182 @@ the ownership of a cell across the receive contexts, commit, the queues and
 the read counts, the express delay bound end to end and the gate engine's
 cycle-boundary rule.
 
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and the top-level testbench a
+second time, in ``build/coverage``, with Verilator's line coverage
+(``--coverage-line``) and user coverage (``--coverage-user``). The define
+``BJ_TB_COVER`` adds the covergroups of ``dv/tb/bj_tb_cover.sv`` to the
+top-level testbench, so the binaries of ``make test`` stay as they were. The
+target runs the test list of ``make test`` and each run writes its own data
+file. ``dv/scripts/coverage_report.py`` merges them with
+``verilator_coverage``, writes annotated sources to
+``build/coverage/annotated`` and the uncovered points to
+``build/coverage/uncovered.txt``, and prints the line coverage of each unit
+and the hit and empty bins of every covergroup. Verilator's
+``get_coverage()`` returns 0, so the report reads the merged data file. The
+target fails when a test fails or a unit is under 90 %.
+
+Verilator counts a block of statements as one line and every branch arm as
+another. We count each such point once per source position and take it as
+hit when any instance hit it. A point belongs to the unit of its source
+folder under ``rtl/`` (``cq`` is commit and the queue manager). A run that
+ends in ``$fatal`` writes no data, so a test on the known-failure list adds
+nothing.
+
+The covergroups sample the top's ports, the reference model's decisions and
+the testbench's own events. The model reports its decisions through
+``bj_observer`` in ``bj_tb_pkg``, whose methods do nothing in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Sampled at
+     - Bins
+   * - ``cg_ct_refused_alone``
+     - Every stored prediction whose refusing condition is the only static
+       condition that fails (side, ``CT_ENABLE`` at the ingress or an egress,
+       a copy to port 8, PSFP, ``PORT_PREEMPT``, speed), or a dynamic one
+       (pending, busy egress, gate) with every static one met
+     - One per condition
+   * - ``cg_ct_refused``
+     - Every stored prediction, by its first refusing condition
+     - One per condition
+   * - ``cg_ct_open``
+     - Every copy of an "either" prediction as it leaves, by the condition
+       the model could not settle, crossed with cut or stored
+     - Pending, busy, idle, gate, late decision (ring), an enqueue that may
+       wait (link), two decisions close together
+   * - ``cg_ct_speed_pair``
+     - Every copy that cut through, by ingress and egress speed
+     - The ten pairs with the egress no faster than the ingress
+   * - ``cg_ct_stomp``
+     - Every stomped copy as it leaves, by cause, crossed with whether its
+       first beat left before the frame's last beat came in
+     - ``tuser``, FCS, runt, oversize, ``MAX_SDU``
+   * - ``cg_edit``
+     - Every predicted copy
+     - The six cells of "Egress edits", padding after a pop, yellow marking,
+       host and trap frames kept as they are
+   * - ``cg_drop``, ``cg_rx_error``
+     - Every rise of the model's ``COMMIT_COUNT``, ``RX_DROP`` and ``RX_ERR``
+       counts
+     - The 11 drop causes, the 5 receive errors
+   * - ``cg_drop_counted``
+     - Every read of a ``COMMIT_COUNT`` register at the AXI4-Lite port that
+       returns more than 0
+     - The 11 drop causes
+   * - ``cg_gate_op``
+     - Every entry of a watched port's list as it starts, in the gate model
+     - SetGateStates, Set-And-Hold-MAC, Set-And-Release-MAC
+   * - ``cg_hold``
+     - ``hold_req_o`` in the cycle before and two cycles after a list start,
+       a swap, a step written and applied (``STEP_ARMED`` read as 0), the
+       restart after a step and a stop
+     - Event crossed with hold before, and with hold after
+   * - ``cg_corner_suspended``
+     - Every express frame whose first octet goes on a receive wire while the
+       same port's preemptable frame is suspended, once the model has both
+       destination sets
+     - One egress in common, or none
+   * - ``cg_corner_swap``
+     - Every swap of a running list, by the old list's position at the CCT
+       and whether the base time of the request was in the past
+     - Mid-cycle or at a cycle boundary, crossed with base in the past or
+       ahead
+   * - ``cg_corner_fcs_after_start``
+     - Every stomped copy of a frame with a bad FCS
+     - Transmit started before the frame's end, or not
+   * - ``cg_corner_inactive``
+     - Every fall of ``preempt_active_i``
+     - ``hold_req_o`` crossed with a preemptable frame on the transmit wire
+       (sending or suspended)
+
+The report also lists the RTL's own cover properties (``BJ_COVER``) with
+their counts.
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+The suite has not yet been measured as a whole. On RTL commit 3f0db11 the
+coverage build of the top-level testbench had not finished after 90 minutes
+on the shared machine, because one of its generated C++ files alone took
+more than 20 minutes of CPU time at ``-O1``. No top-level test has therefore
+run with coverage, and no covergroup bin has been sampled. The figures below
+come from the unit testbenches that had been built and run by then, each
+with the command line that ``make coverage`` gives it, and were merged and
+reported by ``dv/scripts/coverage_report.py``. A unit's count only holds the
+modules that those testbenches instantiate, so a figure is not a bound for
+``make test``. The top-level tests will add the modules that no unit
+testbench builds.
+
+.. list-table:: Line coverage from the unit testbenches (target 90 %)
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Lines
+     - Coverage
+   * - ``rx``
+     - 181
+     - 181
+     - 100.0 %
+   * - ``bm``
+     - 226
+     - 226
+     - 100.0 %
+   * - ``fwd``
+     - 288
+     - 295
+     - 97.6 %
+   * - ``commit/qm``
+     - 244
+     - 249
+     - 98.0 %
+   * - ``tx``
+     - 544
+     - 570
+     - 95.4 %
+   * - ``time``
+     - 307
+     - 582
+     - 52.7 %
+   * - ``psfp``
+     - 256
+     - 256
+     - 100.0 %
+   * - ``mgmt``
+     - 392
+     - 395
+     - 99.2 %
+   * - ``common``
+     - 85
+     - 85
+     - 100.0 %
+
+The runs are those of ``tb_bm_cell_wait``, ``tb_bm_storm``,
+``tb_buffer_manager``, ``tb_ram_lvt``, ``tb_commit``, ``tb_queue_manager``,
+``tb_fwd_learn``, ``tb_fwd_pipeline``, ``tb_mgmt``, ``tb_psfp``,
+``tb_rx_adapter``, ``tb_tx_ct`` and ``tb_tx_port``, which all passed.
+``tb_time_gate`` ran into its 900-second limit with coverage on the loaded
+machine, which counts as a failure and leaves no data, and ``tb_tx_port_net``
+had not been built. ``time`` is therefore under the target here, with only
+the time counter and gate modules that other unit testbenches build. The
+reasons per uncovered block are not written yet, because they need the
+top-level tests. The other units are at or above 90 % from their unit
+testbenches alone, with 15 uncovered points in ``fwd``, ``commit/qm`` and
+``mgmt`` together.
+
+The coverage run was timed on the shared machine with ``JOBS=2`` while other
+sessions and a whole-switch synthesis ran, so these times are far above what
+an idle machine gives. The unit binaries took about 8 minutes each, built
+one after another (14 of the 15 in about 100 minutes), and the top-level
+binary had not linked after 90 minutes. The unit runs took between 3
+seconds and about 4 minutes each, apart from ``tb_time_gate``. The
+top-level runs were not timed.
+
 Assumptions
 -----------
 

@@ -195,8 +195,11 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   checked in simulation only (`bj_cq_assert`), because the proof at the
   ports did not close. Cell ownership across the buffer manager, the gate
   engine's cycle-boundary rule and the express bound end to end are not
-  proved, hold is proved at selection only, and `make coverage` is not
-  written.
+  proved, and hold is proved at selection only.
+- Coverage: `make coverage` is written, but the suite has not been measured
+  as a whole. The coverage build of the top-level testbench did not finish
+  in time, so no top-level test and no covergroup has been measured, and
+  only the unit testbenches' figures are in `doc/verification.rst`.
 - Planted faults: `make mutants` gives 76 killed, 1 proved equivalent and
   8 survivors over 85 rows. Two survivors were fixed in the table afterwards
   (M12 pointed at the wrong one of two identical lines, M49 is now caught by
