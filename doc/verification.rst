@@ -1234,9 +1234,9 @@ testbench builds.
      - 249
      - 98.0 %
    * - ``tx``
-     - 544
+     - 549
      - 570
-     - 95.4 %
+     - 96.3 %
    * - ``time``
      - 307
      - 582
@@ -1257,10 +1257,11 @@ testbench builds.
 The runs are those of ``tb_bm_cell_wait``, ``tb_bm_storm``,
 ``tb_buffer_manager``, ``tb_ram_lvt``, ``tb_commit``, ``tb_queue_manager``,
 ``tb_fwd_learn``, ``tb_fwd_pipeline``, ``tb_mgmt``, ``tb_psfp``,
-``tb_rx_adapter``, ``tb_tx_ct`` and ``tb_tx_port``, which all passed.
-``tb_time_gate`` ran into its 900-second limit with coverage on the loaded
-machine, which counts as a failure and leaves no data, and ``tb_tx_port_net``
-had not been built. ``time`` is therefore under the target here, with only
+``tb_rx_adapter``, ``tb_tx_ct``, ``tb_tx_port`` and ``tb_tx_port_net``, which
+all passed, and ``tb_tx_port_net_read_bounds``, which failed as it is listed
+to. ``tb_time_gate`` ran into its 900-second limit with coverage on the
+loaded machine, which counts as a failure and leaves no data, and
+``tb_time_gate_dense`` was stopped. ``time`` is therefore under the target here, with only
 the time counter and gate modules that other unit testbenches build. The
 reasons per uncovered block are not written yet, because they need the
 top-level tests. The other units are at or above 90 % from their unit
@@ -1270,7 +1271,7 @@ testbenches alone, with 15 uncovered points in ``fwd``, ``commit/qm`` and
 The coverage run was timed on the shared machine with ``JOBS=2`` while other
 sessions and a whole-switch synthesis ran, so these times are far above what
 an idle machine gives. The unit binaries took about 8 minutes each, built
-one after another (14 of the 15 in about 100 minutes), and the top-level
+one after another (all 15 in about 110 minutes), and the top-level
 binary had not linked after 90 minutes. The unit runs took between 3
 seconds and about 4 minutes each, apart from ``tb_time_gate``. The
 top-level runs were not timed.
