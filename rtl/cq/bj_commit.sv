@@ -106,31 +106,30 @@ module bj_commit
   );
 
   // Receive contexts
-  logic [NUM_STREAMS-1:0] res_push;
   logic [NUM_STREAMS-1:0] ready;
   logic [NUM_STREAMS-1:0] take;
   logic [NUM_STREAMS-1:0] retire;
-  bj_fwd_res_t [NUM_STREAMS-1:0] context_res;
-  bj_end_t [NUM_STREAMS-1:0] context_end;
 
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_context
-    assign res_push[s] = ct_res_valid && ct_res.stream == bj_stream_t'(s);
+  // Frame choice, defined below
+  logic [NUM_STREAMS-1:0] grant;
+  bj_fwd_res_t grant_res;
+  bj_end_t grant_end;
 
-    bj_commit_context u_context (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .res_valid_i(res_push[s]),
-        .res_i      (ct_res),
-        .end_valid_i(end_valid_i[s]),
-        .end_i      (end_i[s]),
-        .ready_o    (ready[s]),
-        .res_o      (context_res[s]),
-        .end_o      (context_end[s]),
-        .take_i     (take[s]),
-        .retire_i   (retire[s]),
-        .pending_o  (pending_o[s])
-    );
-  end
+  bj_commit_context u_context (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .res_valid_i(ct_res_valid),
+      .res_i      (ct_res),
+      .end_valid_i(end_valid_i),
+      .end_i      (end_i),
+      .ready_o    (ready),
+      .select_i   (grant),
+      .res_o      (grant_res),
+      .end_o      (grant_end),
+      .take_i     (take),
+      .retire_i   (retire),
+      .pending_o  (pending_o)
+  );
 
   // Frame choice, express contexts first
   logic [NUM_PORTS-1:0] express_ready;
@@ -142,13 +141,10 @@ module bj_commit
   logic express_valid;
   logic preempt_valid;
   logic preempt_open;
-  logic [NUM_STREAMS-1:0] grant;
   logic [STREAM_W-1:0] grant_index;
   logic grant_valid;
   logic admit;
   logic advance;
-  bj_fwd_res_t grant_res;
-  bj_end_t grant_end;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_group
     assign express_ready[p] = ready[stream_of(p, SIDE_EXP)];
@@ -223,17 +219,6 @@ module bj_commit
   end
 
   assign take = admit ? grant : '0;
-
-  always_comb begin
-    grant_res = '0;
-    grant_end = '0;
-    for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (grant[s]) begin
-        grant_res = grant_res | context_res[s];
-        grant_end = grant_end | context_end[s];
-      end
-    end
-  end
 
   // Policing. A frame is taken only when the police FIFO has room for it,
   // so the fixed policing pipeline never has to stop.

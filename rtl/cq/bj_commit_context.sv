@@ -1,91 +1,187 @@
-// One receive context of the commit stage: its result and end-record FIFOs
-// and the count of frames that have a result but are not yet retired.
+// Receive contexts of the commit stage. Each context queues its results and
+// end records in order and counts the frames that have a result but are not
+// yet retired. Results come in and leave at most one a cycle, so the result
+// queues of all contexts share one two-port RAM, and each context keeps only
+// its head result in flops, where the arbiter sees every head at once. End
+// records of several contexts can arrive in one cycle and stay in flop FIFOs.
 
 `include "bj_assert.svh"
 
 module bj_commit_context
   import bj_pkg::*;
 (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           res_valid_i,
-    input  bj_fwd_res_t                    res_i,
-    input  logic                           end_valid_i,
-    input  bj_end_t                        end_i,
-    output logic                           ready_o,
-    output bj_fwd_res_t                    res_o,
-    output bj_end_t                        end_o,
-    input  logic                           take_i,
-    input  logic                           retire_i,
-    output logic        [COMMIT_CNT_W-1:0] pending_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  logic                                            res_valid_i,
+    input  bj_fwd_res_t                                     res_i,
+    input  logic        [NUM_STREAMS-1:0]                   end_valid_i,
+    input  bj_end_t     [NUM_STREAMS-1:0]                   end_i,
+    output logic        [NUM_STREAMS-1:0]                   ready_o,
+    // Heads of the selected context
+    input  logic        [NUM_STREAMS-1:0]                   select_i,
+    output bj_fwd_res_t                                     res_o,
+    output bj_end_t                                         end_o,
+    input  logic        [NUM_STREAMS-1:0]                   take_i,
+    input  logic        [NUM_STREAMS-1:0]                   retire_i,
+    output logic        [NUM_STREAMS-1:0][COMMIT_CNT_W-1:0] pending_o
 );
 
   localparam int FifoCountW = $clog2(COMMIT_DEPTH + 1);
+  localparam int SlotW = $clog2(COMMIT_DEPTH);
+  localparam int RamDepth = NUM_STREAMS * COMMIT_DEPTH;
+  localparam int RamAddrW = $clog2(RamDepth);
 
-  logic res_in_ready;
-  logic res_out_valid;
-  logic [FifoCountW-1:0] res_count;
-  logic end_in_ready;
-  logic end_out_valid;
-  logic [FifoCountW-1:0] end_count;
-  logic [COMMIT_CNT_W-1:0] pending_q;
+  function automatic logic [RamAddrW-1:0] slot_addr(input int stream, input logic [SlotW-1:0] slot);
+    return RamAddrW'(stream * COMMIT_DEPTH) + RamAddrW'(slot);
+  endfunction
 
-  // Results
-  bj_fifo #(
-      .WIDTH($bits(bj_fwd_res_t)),
-      .DEPTH(COMMIT_DEPTH)
-  ) u_res_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (res_valid_i),
-      .in_ready_o (res_in_ready),
-      .in_data_i  (res_i),
-      .out_valid_o(res_out_valid),
-      .out_ready_i(take_i),
-      .out_data_o (res_o),
-      .count_o    (res_count)
+  function automatic logic [SlotW-1:0] bump(input logic [SlotW-1:0] slot);
+    return slot == SlotW'(COMMIT_DEPTH - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  logic [NUM_STREAMS-1:0] push;
+  logic [NUM_STREAMS-1:0] more;
+  logic [NUM_STREAMS-1:0] load_in;
+  logic [NUM_STREAMS-1:0] load_ram;
+  logic [NUM_STREAMS-1:0] fetch_d, fetch_q;
+  logic [NUM_STREAMS-1:0][FifoCountW-1:0] count_q;
+  logic [NUM_STREAMS-1:0][SlotW-1:0] rd_slot_q, wr_slot_q;
+  bj_fwd_res_t [NUM_STREAMS-1:0] head_q;
+
+  logic ram_we;
+  logic [RamAddrW-1:0] ram_waddr;
+  logic ram_re;
+  logic [RamAddrW-1:0] ram_raddr;
+  bj_fwd_res_t ram_rdata;
+
+  // Result queues. Every result is written to its slot. It is also loaded
+  // into the head flops when the queue is empty after this cycle's take, and
+  // a take that leaves results behind reads the next one from the RAM, which
+  // is the head in the next cycle.
+  always_comb begin
+    ram_waddr = '0;
+    ram_re    = 1'b0;
+    ram_raddr = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      push[s]     = res_valid_i && res_i.stream == bj_stream_t'(s);
+      more[s]     = count_q[s] > FifoCountW'(take_i[s]);
+      load_in[s]  = push[s] && !more[s];
+      load_ram[s] = fetch_q[s] && !take_i[s];
+      fetch_d[s]  = take_i[s] && more[s];
+      if (push[s]) ram_waddr = slot_addr(s, wr_slot_q[s]);
+      if (fetch_d[s]) begin
+        ram_re    = 1'b1;
+        ram_raddr = slot_addr(s, bump(rd_slot_q[s]));
+      end
+    end
+  end
+
+  assign ram_we = res_valid_i;
+
+  bj_ram_tp #(
+      .DEPTH(RamDepth),
+      .WIDTH($bits(bj_fwd_res_t))
+  ) u_res_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(res_i),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q   <= '0;
+      rd_slot_q <= '0;
+      wr_slot_q <= '0;
+      fetch_q   <= '0;
+    end else begin
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        count_q[s] <= count_q[s] + FifoCountW'(push[s]) - FifoCountW'(take_i[s]);
+        if (take_i[s]) rd_slot_q[s] <= bump(rd_slot_q[s]);
+        if (push[s]) wr_slot_q[s] <= bump(wr_slot_q[s]);
+      end
+      fetch_q <= fetch_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (load_in[s]) head_q[s] <= res_i;
+      else if (load_ram[s]) head_q[s] <= ram_rdata;
+    end
+  end
 
   // End records
-  bj_fifo #(
-      .WIDTH($bits(bj_end_t)),
-      .DEPTH(COMMIT_DEPTH)
-  ) u_end_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
-      .in_valid_i (end_valid_i),
-      .in_ready_o (end_in_ready),
-      .in_data_i  (end_i),
-      .out_valid_o(end_out_valid),
-      .out_ready_i(take_i),
-      .out_data_o (end_o),
-      .count_o    (end_count)
-  );
+  logic [NUM_STREAMS-1:0] end_in_ready;
+  logic [NUM_STREAMS-1:0] end_out_valid;
+  logic [NUM_STREAMS-1:0][FifoCountW-1:0] end_count;
+  bj_end_t [NUM_STREAMS-1:0] end_head;
 
-  assign ready_o = res_out_valid && end_out_valid;
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_end
+    bj_fifo #(
+        .WIDTH($bits(bj_end_t)),
+        .DEPTH(COMMIT_DEPTH)
+    ) u_end_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .clear_i    (1'b0),
+        .in_valid_i (end_valid_i[s]),
+        .in_ready_o (end_in_ready[s]),
+        .in_data_i  (end_i[s]),
+        .out_valid_o(end_out_valid[s]),
+        .out_ready_i(take_i[s]),
+        .out_data_o (end_head[s]),
+        .count_o    (end_count[s])
+    );
+  end
+
+  // Heads of the selected context; a head being fetched is still in the RAM
+  always_comb begin
+    res_o = '0;
+    end_o = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      ready_o[s] = count_q[s] != '0 && end_out_valid[s];
+      if (select_i[s] && !fetch_q[s]) res_o = res_o | head_q[s];
+      if (select_i[s]) end_o = end_o | end_head[s];
+    end
+    if ((select_i & fetch_q) != '0) res_o = res_o | ram_rdata;
+  end
 
   // Frames awaiting commit
+  logic [NUM_STREAMS-1:0][COMMIT_CNT_W-1:0] pending_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
     end else begin
-      pending_q <= pending_q + COMMIT_CNT_W'(res_valid_i) - COMMIT_CNT_W'(retire_i);
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        pending_q[s] <= pending_q[s] + COMMIT_CNT_W'(push[s]) - COMMIT_CNT_W'(retire_i[s]);
+      end
     end
   end
 
   assign pending_o = pending_q;
 
-  // The receive adapter's credit keeps both FIFOs from overflowing
-  `BJ_ASSERT(ResFifoNoOverflow, res_valid_i |-> res_in_ready)
-  `BJ_ASSERT(EndFifoNoOverflow, end_valid_i |-> end_in_ready)
-  `BJ_ASSERT(EndNotAheadOfFrames, 32'(end_count) <= COMMIT_DEPTH)
-  `BJ_ASSERT(ResCountedPending, COMMIT_CNT_W'(res_count) <= pending_q)
-  `BJ_ASSERT(PendingBound, 32'(pending_q) <= COMMIT_DEPTH)
-  `BJ_ASSERT(RetireHasPending, retire_i |-> pending_q != '0 || res_valid_i)
-  `BJ_ASSERT(TakeWhenReady, take_i |-> ready_o)
-  `BJ_ASSERT(TagsPair, ready_o |-> res_o.tag == end_o.tag)
+  // The receive adapter's credit keeps both queues from overflowing
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_checks
+    `BJ_ASSERT(ResQueueNoOverflow, push[s] |-> 32'(count_q[s]) < COMMIT_DEPTH)
+    `BJ_ASSERT(EndFifoNoOverflow, end_valid_i[s] |-> end_in_ready[s])
+    `BJ_ASSERT(EndNotAheadOfFrames, 32'(end_count[s]) <= COMMIT_DEPTH)
+    `BJ_ASSERT(ResCountedPending, COMMIT_CNT_W'(count_q[s]) <= pending_q[s])
+    `BJ_ASSERT(PendingBound, 32'(pending_q[s]) <= COMMIT_DEPTH)
+    `BJ_ASSERT(RetireHasPending, retire_i[s] |-> pending_q[s] != '0 || push[s])
+    `BJ_ASSERT(TakeWhenReady, take_i[s] |-> ready_o[s])
+    `BJ_ASSERT(TagsPair, ready_o[s] |->
+                         (fetch_q[s] ? ram_rdata.tag : head_q[s].tag) == end_head[s].tag)
+    `BJ_ASSERT(FetchOnlyQueued, fetch_q[s] |-> count_q[s] != '0)
+  end
+  `BJ_ASSERT(OneFetch, $onehot0(fetch_q))
+  `BJ_ASSERT(OneTake, $onehot0(take_i))
+  `BJ_ASSERT(OneSelect, $onehot0(select_i))
   `BJ_ASSERT_KNOWN(ReadyKnown, ready_o)
 
 endmodule
