@@ -170,7 +170,6 @@ module bj_bm_bank
     fanout_d = '0;
     disc_read_d = 1'b0;
     lane_d = '0;
-    wdata_d = wr_req_i[0].row;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (rd_pick[s]) begin
         op_d = OP_READ;
@@ -182,7 +181,6 @@ module bj_bm_bank
       if (wr_gnt_o[s]) begin
         op_d = OP_WRITE;
         row_d = wr_req_i[s].addr[CELL_W-1:BANK_W];
-        wdata_d = wr_req_i[s].row;
       end
     end
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -194,6 +192,15 @@ module bj_bm_bank
         disc_read_d = disc_read_i[l];
         lane_d = LaneW'(l);
       end
+    end
+  end
+
+  // Write row. The write grant is one-hot, so an AND-OR of the rows replaces
+  // a priority chain of 18 multiplexers on every one of the row's bits.
+  always_comb begin
+    wdata_d = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      wdata_d = wdata_d | ({$bits(bj_cell_row_t){wr_gnt_o[s]}} & wr_req_i[s].row);
     end
   end
 

@@ -145,12 +145,14 @@ module bj_buffer_manager
   // Grants
   logic [NUM_STREAMS-1:0][NUM_BANKS-1:0] wr_gnt_by_bank;
   logic [NUM_STREAMS-1:0][NUM_BANKS-1:0] rd_gnt_by_bank;
+  logic [NUM_STREAMS-1:0][NUM_BANKS-1:0] rsp_by_bank;
 
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         wr_gnt_by_bank[s][b] = bank_wr_gnt[b][s];
         rd_gnt_by_bank[s][b] = bank_rd_gnt[b][s];
+        rsp_by_bank[s][b]    = bank_rsp_mask[b][s];
       end
     end
   end
@@ -166,16 +168,16 @@ module bj_buffer_manager
     end
   end
 
-  // Read rows to their streams, chain rows to their lanes
+  // Read rows to their streams, chain rows to their lanes. A stream has at
+  // most one read in flight per cycle, so its bank mask is one-hot and the
+  // row is an AND-OR of the bank rows rather than a chain of multiplexers.
   always_comb begin
     rd_rsp_valid_o = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      rd_rsp_row_o[s] = bank_row[0];
+      rd_rsp_row_o[s] = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (bank_rsp_mask[b][s]) begin
-          rd_rsp_valid_o[s] = 1'b1;
-          rd_rsp_row_o[s]   = bank_row[b];
-        end
+        rd_rsp_valid_o[s] = rd_rsp_valid_o[s] | bank_rsp_mask[b][s];
+        rd_rsp_row_o[s]   = rd_rsp_row_o[s] | ({$bits(bj_cell_row_t){bank_rsp_mask[b][s]}} & bank_row[b]);
       end
     end
     disc_ret_valid = '0;
@@ -266,6 +268,7 @@ module bj_buffer_manager
                rd_rsp_valid_o[s] |-> $past(rd_valid_i[s] && rd_ready_o[s], RD_LAT))
     `BJ_ASSERT(BmOneBankPerWrite, $onehot0(wr_gnt_by_bank[s]))
     `BJ_ASSERT(BmOneBankPerRead, $onehot0(rd_gnt_by_bank[s]))
+    `BJ_ASSERT(BmOneRowPerStream, $onehot0(rsp_by_bank[s]))
     `BJ_ASSERT_KNOWN(BmWrValidKnown, wr_valid_i[s])
     `BJ_ASSERT_KNOWN(BmRdValidKnown, rd_valid_i[s])
     `BJ_ASSERT_KNOWN(BmAllocReadyKnown, alloc_ready_i[s])
