@@ -10,13 +10,32 @@ Rejected frames go to the discard engine of the buffer manager.
 Commit stage
 ------------
 
-Each of the 18 receive contexts has a result FIFO and an end-record FIFO of
-``COMMIT_DEPTH`` (8) entries each (``bj_commit_context``). Neither FIFO has a
+Each of the 18 receive contexts has a result queue and an end-record FIFO of
+``COMMIT_DEPTH`` (8) entries each (``bj_commit_context``). Neither has a
 ready signal. The adapter stops accepting frames while its count of headers
 sent less retires equals ``COMMIT_DEPTH``, so a push into a full FIFO is an
 assertion failure, not a stall. Results and end records of one context arrive
-in order, so the two FIFO heads always belong to the same frame, and we
-assert that their tags match.
+in order, so the two heads always belong to the same frame, and we assert
+that their tags match when the frame reaches the frame register.
+
+At most one result arrives per cycle, so the result queues of all contexts
+share two-port RAMs of 144 slots (context times 8 plus the slot). Every result
+is written to its slot in two RAMs, one with the whole result and one with
+only the fields that taking and policing need (``bj_commit_head_t``: the
+PSFP fields, ``drop`` and ``dest``). Each context keeps those fields of its
+head in flops, so the arbiter sees all 18 heads in the same cycle. When a take
+leaves more results in the queue, the next head is read from the head RAM in
+that cycle and is the head in the next cycle, so one context can be taken in
+back-to-back cycles. A result that arrives at an empty queue (or one that the
+take of this cycle empties) is loaded into the head flops at once. The end
+records of several contexts can end in the same cycle, so they stay in flop
+FIFOs, one per context.
+
+The police FIFO holds the end record and the slot of each taken frame. The
+whole result is read from the result RAM when the frame register loads and is
+read again from the same slot in every cycle the frame stays there. A slot is
+written again only by the eighth result after it, which the receive credit
+holds back until the frame has retired.
 
 A context is ready when both FIFOs hold an entry. One ready context is taken
 per cycle, and an express context always goes first. There is one

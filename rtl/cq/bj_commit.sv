@@ -60,6 +60,7 @@ module bj_commit
 );
 
   localparam int DiscDepth = 2;
+  localparam int SlotAddrW = $clog2(NUM_STREAMS * COMMIT_DEPTH);
   localparam int DiscCountW = $clog2(DiscDepth + 1);
   localparam int PoliceDepth = POLICE_LAT + 2;
   localparam int PoliceCountW = $clog2(PoliceDepth + 1);
@@ -112,8 +113,14 @@ module bj_commit
 
   // Frame choice, defined below
   logic [NUM_STREAMS-1:0] grant;
-  bj_fwd_res_t grant_res;
+  bj_commit_head_t grant_head;
   bj_end_t grant_end;
+  logic [SlotAddrW-1:0] grant_slot;
+
+  // Frame register, defined below
+  logic police_pop;
+  logic [SlotAddrW-1:0] police_slot;
+  bj_fwd_res_t frame_res;
 
   bj_commit_context u_context (
       .clk_i      (clk_i),
@@ -124,9 +131,13 @@ module bj_commit
       .end_i      (end_i),
       .ready_o    (ready),
       .select_i   (grant),
-      .res_o      (grant_res),
+      .head_o     (grant_head),
       .end_o      (grant_end),
+      .slot_o     (grant_slot),
       .take_i     (take),
+      .frame_load_i(police_pop),
+      .frame_slot_i(police_slot),
+      .frame_res_o (frame_res),
       .retire_i   (retire),
       .pending_o  (pending_o)
   );
@@ -202,36 +213,34 @@ module bj_commit
   logic preempt_left;
   logic frame_leave;
   logic frame_valid_q;
-  bj_fwd_res_t frame_res_q;
 
   assign preempt_open  = preempt_copies_q < CopyCountW'(PreemptCopyBudget);
   assign preempt_taken = admit && !express_valid;
-  assign preempt_left  = frame_leave && frame_res_q.stream[0] == 1'(SIDE_PRE);
+  assign preempt_left  = frame_leave && frame_res.stream[0] == 1'(SIDE_PRE);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       preempt_copies_q <= '0;
     end else begin
       preempt_copies_q <= preempt_copies_q +
-          (preempt_taken ? CopyCountW'(copies_of(grant_res.dest)) : '0) -
-          (preempt_left ? CopyCountW'(copies_of(frame_res_q.dest)) : '0);
+          (preempt_taken ? CopyCountW'(copies_of(grant_head.dest)) : '0) -
+          (preempt_left ? CopyCountW'(copies_of(frame_res.dest)) : '0);
     end
   end
 
   assign take = admit ? grant : '0;
 
   // Policing. A frame is taken only when the police FIFO has room for it,
-  // so the fixed policing pipeline never has to stop.
-  localparam int PoliceW = $bits(bj_fwd_res_t) + $bits(bj_end_t);
+  // so the fixed policing pipeline never has to stop. The FIFO holds the end
+  // record and the slot of the result, which stays in the context RAM.
+  localparam int PoliceW = $bits(bj_end_t) + SlotAddrW;
 
   logic police_in_ready;
   logic police_valid;
   logic verdict_valid;
   logic verdict_in_ready;
-  logic police_pop;
   logic [PoliceCountW-1:0] police_count;
   logic [PoliceCountW-1:0] verdict_count;
-  bj_fwd_res_t police_res;
   bj_end_t police_end;
   bj_drop_e police_drop;
   logic [$bits(bj_drop_e)-1:0] police_drop_bits;
@@ -241,17 +250,17 @@ module bj_commit
 
   always_comb begin
     pol_req_o             = '0;
-    pol_req_o.psfp        = grant_res.psfp;
-    pol_req_o.filter      = grant_res.filter;
-    pol_req_o.sgate       = grant_res.sgate;
-    pol_req_o.meter_en    = grant_res.meter_en;
-    pol_req_o.meter       = grant_res.meter;
-    pol_req_o.max_sdu     = grant_res.max_sdu;
-    pol_req_o.dei         = grant_res.dei;
-    pol_req_o.gate_closed = grant_res.drop == DROP_STREAM_GATE;
+    pol_req_o.psfp        = grant_head.psfp;
+    pol_req_o.filter      = grant_head.filter;
+    pol_req_o.sgate       = grant_head.sgate;
+    pol_req_o.meter_en    = grant_head.meter_en;
+    pol_req_o.meter       = grant_head.meter;
+    pol_req_o.max_sdu     = grant_head.max_sdu;
+    pol_req_o.dei         = grant_head.dei;
+    pol_req_o.gate_closed = grant_head.drop == DROP_STREAM_GATE;
     pol_req_o.early_drop  = grant_end.err != RXERR_NONE ||
-        grant_res.drop inside {DROP_VLAN, DROP_NO_DEST} ||
-        grant_res.drop == DROP_NONE && grant_res.dest == '0;
+        grant_head.drop inside {DROP_VLAN, DROP_NO_DEST} ||
+        grant_head.drop == DROP_NONE && grant_head.dest == '0;
     pol_req_o.len         = grant_end.len;
   end
 
@@ -266,10 +275,10 @@ module bj_commit
       .clear_i    (1'b0),
       .in_valid_i (admit),
       .in_ready_o (police_in_ready),
-      .in_data_i  ({grant_res, grant_end}),
+      .in_data_i  ({grant_end, grant_slot}),
       .out_valid_o(police_valid),
       .out_ready_i(police_pop),
-      .out_data_o ({police_res, police_end}),
+      .out_data_o ({police_end, police_slot}),
       .count_o    (police_count)
   );
 
@@ -303,9 +312,9 @@ module bj_commit
 
   // Policing fields were used on the way in
   logic unused_res;
-  assign unused_res = ^{frame_res_q.psfp, frame_res_q.filter, frame_res_q.sgate,
-                        frame_res_q.meter_en, frame_res_q.meter, frame_res_q.max_sdu,
-                        frame_res_q.dei};
+  assign unused_res = ^{frame_res.psfp, frame_res.filter, frame_res.sgate,
+                        frame_res.meter_en, frame_res.meter, frame_res.max_sdu,
+                        frame_res.dei};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -317,7 +326,6 @@ module bj_commit
 
   always_ff @(posedge clk_i) begin
     if (police_pop) begin
-      frame_res_q <= police_res;
       frame_end_q <= police_end;
       frame_police_q <= police_drop;
       frame_yellow_q <= police_yellow;
@@ -330,9 +338,9 @@ module bj_commit
       frame_cause = DROP_RX_ERROR;
     end else if (frame_police_q != DROP_NONE) begin
       frame_cause = frame_police_q;
-    end else if (frame_res_q.drop != DROP_NONE) begin
-      frame_cause = frame_res_q.drop;
-    end else if (frame_res_q.dest == '0) begin
+    end else if (frame_res.drop != DROP_NONE) begin
+      frame_cause = frame_res.drop;
+    end else if (frame_res.dest == '0) begin
       frame_cause = DROP_NO_DEST;
     end else begin
       frame_cause = DROP_NONE;
@@ -345,8 +353,8 @@ module bj_commit
     frame_disc.cell1  = frame_end_q.cell1;
     frame_disc.cell2  = frame_end_q.cell2;
     frame_disc.cells  = frame_end_q.cells;
-    frame_disc.stream = frame_res_q.stream;
-    frame_disc.aclass = frame_res_q.aclass;
+    frame_disc.stream = frame_res.stream;
+    frame_disc.aclass = frame_res.aclass;
   end
 
   // Enqueue request; a cut-through enqueue goes first
@@ -358,19 +366,19 @@ module bj_commit
     normal_req.desc.second = frame_end_q.cell1;
     normal_req.desc.len    = frame_end_q.len;
     normal_req.desc.cells  = frame_end_q.cells;
-    normal_req.desc.stream = frame_res_q.stream;
-    normal_req.desc.tag    = frame_res_q.tag;
-    normal_req.desc.qclass = frame_res_q.qclass;
-    normal_req.desc.aclass = frame_res_q.aclass;
-    normal_req.desc.vid    = frame_res_q.vid;
-    normal_req.desc.pcp    = frame_res_q.pcp;
-    normal_req.desc.reason = frame_res_q.reason;
-    normal_req.desc.cut    = frame_res_q.cut;
-    normal_req.desc.ts_req = frame_res_q.ts_req;
-    normal_req.desc.ts_tag = frame_res_q.ts_tag;
+    normal_req.desc.stream = frame_res.stream;
+    normal_req.desc.tag    = frame_res.tag;
+    normal_req.desc.qclass = frame_res.qclass;
+    normal_req.desc.aclass = frame_res.aclass;
+    normal_req.desc.vid    = frame_res.vid;
+    normal_req.desc.pcp    = frame_res.pcp;
+    normal_req.desc.reason = frame_res.reason;
+    normal_req.desc.cut    = frame_res.cut;
+    normal_req.desc.ts_req = frame_res.ts_req;
+    normal_req.desc.ts_tag = frame_res.ts_tag;
     normal_req.desc.yellow = frame_yellow_q;
-    normal_req.dest        = frame_res_q.dest;
-    normal_req.edit        = frame_res_q.edit;
+    normal_req.dest        = frame_res.dest;
+    normal_req.edit        = frame_res.edit;
   end
 
   assign enq_req_o = cut ? cut_req : normal_req;
@@ -396,7 +404,7 @@ module bj_commit
   logic refused;
 
   // A refusal needs a discard slot in the cycle it comes back
-  assign normal_valid = frame_valid_q && !frame_res_q.cut && frame_cause == DROP_NONE &&
+  assign normal_valid = frame_valid_q && !frame_res.cut && frame_cause == DROP_NONE &&
       disc_free > DiscCountW'(answer_due_q);
   assign enq_valid_o = cut || normal_valid;
   assign enq_fire = enq_valid_o && enq_ready_i;
@@ -445,21 +453,21 @@ module bj_commit
       answer_learn_q <= 1'b0;
       learn_valid_q  <= 1'b0;
     end else begin
-      if (enq_fire) answer_learn_q <= frame_res_q.learn && !cut;
+      if (enq_fire) answer_learn_q <= frame_res.learn && !cut;
       learn_valid_q <= (answer && !refused && answer_learn_q) || cut_learn;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (enq_fire) begin
-      answer_learn_req_q.fid  <= frame_res_q.fid;
-      answer_learn_req_q.mac  <= frame_res_q.sa;
-      answer_learn_req_q.port <= port_of(frame_res_q.stream);
+      answer_learn_req_q.fid  <= frame_res.fid;
+      answer_learn_req_q.mac  <= frame_res.sa;
+      answer_learn_req_q.port <= port_of(frame_res.stream);
     end
     if (cut_learn) begin
-      learn_q.fid  <= frame_res_q.fid;
-      learn_q.mac  <= frame_res_q.sa;
-      learn_q.port <= port_of(frame_res_q.stream);
+      learn_q.fid  <= frame_res.fid;
+      learn_q.mac  <= frame_res.sa;
+      learn_q.port <= port_of(frame_res.stream);
     end else begin
       learn_q <= answer_learn_req_q;
     end
@@ -474,14 +482,14 @@ module bj_commit
   // Discards wait while an answer is due, to keep one outcome per cycle. The
   // end of a cut-through frame leaves the same way, and its cells are
   // discarded only when no copy was accepted.
-  assign frame_discard = frame_valid_q && (frame_cause != DROP_NONE || frame_res_q.cut) &&
+  assign frame_discard = frame_valid_q && (frame_cause != DROP_NONE || frame_res.cut) &&
       !answer_due_q && !cut_wait && disc_in_ready;
-  assign cut_end = frame_discard && frame_res_q.cut;
-  assign cut_learn = cut_end && cut_sent_q[frame_res_q.stream] && frame_cause == DROP_NONE &&
-      frame_res_q.learn;
+  assign cut_end = frame_discard && frame_res.cut;
+  assign cut_learn = cut_end && cut_sent_q[frame_res.stream] && frame_cause == DROP_NONE &&
+      frame_res.learn;
   assign frame_leave = frame_discard || (enq_fire && !cut);
 
-  assign disc_push = (frame_discard && !(cut_end && cut_sent_q[frame_res_q.stream])) ||
+  assign disc_push = (frame_discard && !(cut_end && cut_sent_q[frame_res.stream])) ||
       (refused && !answer_cut_q);
   assign disc_in = frame_discard ? frame_disc : answer_disc_q;
 
@@ -512,7 +520,7 @@ module bj_commit
 
   assign outcome = (frame_discard && !cut_end) || answer;
   assign retire_any = frame_discard || (answer && !answer_cut_q);
-  assign outcome_stream = frame_discard ? frame_res_q.stream : answer_stream_q;
+  assign outcome_stream = frame_discard ? frame_res.stream : answer_stream_q;
 
   always_comb begin
     outcome_stat.valid = outcome;
@@ -550,23 +558,22 @@ module bj_commit
   `BJ_ASSERT(RefusalHasRoom, refused && !answer_cut_q |-> disc_in_ready)
   `BJ_ASSERT(OneOutcome, !(frame_discard && answer))
   `BJ_ASSERT(CutNotWithHeldEnqueue, cut |-> !normal_hold_q)
-  `BJ_ASSERT(CutAnsweredBeforeEnd, frame_valid_q && frame_res_q.cut |-> !answer_cut_q ||
-                                   answer_stream_q != frame_res_q.stream)
+  `BJ_ASSERT(CutAnsweredBeforeEnd, frame_valid_q && frame_res.cut |-> !answer_cut_q ||
+                                   answer_stream_q != frame_res.stream)
   `BJ_ASSERT(DiscValidHeld, disc_valid_o && !disc_ready_i |=> disc_valid_o)
   `BJ_ASSERT(DiscReqStable, disc_valid_o && !disc_ready_i |=> $stable(disc_req_o))
   `BJ_ASSERT(RetireOneHot, $onehot0(retire_o))
-  `BJ_ASSERT(FrameTagsPair, frame_valid_q |-> frame_end_q.tag == frame_res_q.tag)
+  `BJ_ASSERT(FrameTagsPair, frame_valid_q |-> frame_end_q.tag == frame_res.tag)
   `BJ_ASSERT(GrantIndexMatches, grant_valid |-> grant[grant_index])
   `BJ_ASSERT(GrantOneHot, $onehot0(grant))
   `BJ_ASSERT(ExpressFirst, (express_ready != '0) |-> grant_index[0] == 1'(SIDE_EXP))
   `BJ_ASSERT(PreemptWithinBudget, preempt_taken |-> preempt_copies_q <
                                   CopyCountW'(PreemptCopyBudget))
   `BJ_ASSERT(PreemptCopiesNotNegative, preempt_left |->
-                                       preempt_copies_q >= CopyCountW'(copies_of(frame_res_q.dest)))
-  `BJ_ASSERT(StreamMatchesContext, admit |-> grant_res.stream == grant_index)
+                                       preempt_copies_q >= CopyCountW'(copies_of(frame_res.dest)))
+  `BJ_ASSERT(SlotMatchesContext, admit |-> 32'(grant_slot) / COMMIT_DEPTH == 32'(grant_index))
   `BJ_ASSERT(VerdictHasFrame, pol_valid_i |-> verdict_in_ready && verdict_count < police_count)
   `BJ_ASSERT(VerdictNotAhead, verdict_valid |-> police_valid)
-  `BJ_ASSERT(FrameTagsPolice, police_pop |-> police_res.tag == police_end.tag)
   `BJ_ASSERT_KNOWN(EnqValidKnown, enq_valid_o)
   `BJ_ASSERT_KNOWN(DiscValidKnown, disc_valid_o)
   `BJ_ASSERT_KNOWN(RetireKnown, retire_o)

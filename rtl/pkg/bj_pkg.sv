@@ -380,6 +380,20 @@ package bj_pkg;
     logic [FID_W-1:0]                fid;
   } bj_fwd_res_t;
 
+  // Fields of a forwarding result that commit needs to take and police a
+  // frame, kept for the head of every receive context
+  typedef struct packed {
+    logic                 psfp;
+    logic [FILTER_W-1:0]  filter;
+    logic [SGATE_W-1:0]   sgate;
+    logic                 meter_en;
+    logic [METER_W-1:0]   meter;
+    logic [LEN_W-1:0]     max_sdu;
+    logic                 dei;
+    bj_drop_e             drop;
+    logic [NUM_PORTS-1:0] dest;
+  } bj_commit_head_t;
+
   // Queue descriptor, one per queued copy
   typedef struct packed {
     bj_cell_t                 head;
