@@ -790,6 +790,11 @@ module tb_commit;
       p_idle = phase == 6 ? 60 : 90;
       // Phase 10 makes many decisions late
       p_late = phase == 10 ? 70 : 2;
+      // The last step of the previous phase was checked against the old
+      // configuration, so the design must sample that step's inputs before
+      // the configuration changes
+      @(posedge clk_i);
+      #0.5;
       for (int e = 0; e < NUM_NET_PORTS; e++) begin
         ct_enable_i[e] = ct_on && chance(90);
         preempt_i[e] = NUM_CLASSES'($urandom & $urandom & $urandom);
