@@ -62,6 +62,16 @@ The pipeline of an op granted in cycle t is:
 Because every read has the same latency, the responses of one stream come back
 in request order.
 
+The row data moves through two crossbars of 630-bit rows: every bank selects
+the row of its write winner from the 18 writers, and every reader takes its
+response row from one of the eight banks. The write grant of a bank is
+one-hot, so the bank ORs the rows ANDed with their grants. A priority chain
+of multiplexers gives the same row, but synthesis can't see that the grant is
+one-hot and keeps all 18 stages. The eight-way read select stays a chain,
+because for eight inputs the AND-OR form mapped to a few more cells. The two
+crossbars are still most of the unit's cells (see the area section of
+``doc/timing.rst``).
+
 Arbitration and wait bound
 --------------------------
 

@@ -168,16 +168,16 @@ module bj_buffer_manager
     end
   end
 
-  // Read rows to their streams, chain rows to their lanes. A stream has at
-  // most one read in flight per cycle, so its bank mask is one-hot and the
-  // row is an AND-OR of the bank rows rather than a chain of multiplexers.
+  // Read rows to their streams, chain rows to their lanes
   always_comb begin
     rd_rsp_valid_o = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      rd_rsp_row_o[s] = '0;
+      rd_rsp_row_o[s] = bank_row[0];
       for (int b = 0; b < NUM_BANKS; b++) begin
-        rd_rsp_valid_o[s] = rd_rsp_valid_o[s] | bank_rsp_mask[b][s];
-        rd_rsp_row_o[s]   = rd_rsp_row_o[s] | ({$bits(bj_cell_row_t){bank_rsp_mask[b][s]}} & bank_row[b]);
+        if (bank_rsp_mask[b][s]) begin
+          rd_rsp_valid_o[s] = 1'b1;
+          rd_rsp_row_o[s]   = bank_row[b];
+        end
       end
     end
     disc_ret_valid = '0;
