@@ -308,6 +308,72 @@ about 115,000). The worst netlist path runs from the time counter
 slots with their 64-bit comparators are what the next rework must take into
 shared RAM and shared logic.
 
+Buffer manager and commit after the area rework
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures before the rework are those of ``make synth`` on commit 3f0db11,
+split by module from the Yosys statistics of the two netlists. That target
+times only the linked switch, so it gives no WNS per unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Budget
+     - Yosys time
+     - Largest submodules (cells)
+   * - ``bj_buffer_manager``
+     - 3f0db11
+     - 443,347
+     - 300,000
+     - 22 min
+     - the eight banks 226,971 (about 28,300 each), the top level 143,021,
+       admission 42,415
+   * - ``bj_commit``
+     - 3f0db11
+     - 196,215
+     - 100,000
+     - 14 min
+     - the 18 result FIFOs 114,156, the 18 end-record FIFOs 49,428, the
+       cut-through decision ``u_ct`` 13,212
+
+In the buffer manager almost all of a bank's own cells were the select of the
+write row, a priority chain of 18 multiplexers on each of the 630 bits of a
+row, and the top level was the eight-way select of the response row of each
+of the 18 readers. The bank now ORs the 18 rows ANDed with their one-hot
+grants, which gives the same row. The read select was tried in the same form
+and left as it was, because a Yosys mapping of it alone onto the same cells
+came out slightly larger. Admission is mostly its 5,285 reset flops (the
+ASAP7 reset flop has only an inverted output, so each costs an inverter as
+well) and the adders of its 117 counters.
+
+In commit the result FIFOs held eight results of 177 bits per context in
+flops, with an eight-way read select each, although at most one result is
+pushed and one taken per cycle. Every result now goes to two two-port RAMs
+of 144 slots. One holds the fields that taking and policing need (52 bits),
+which each context also keeps for its head in flops, and the other holds the
+whole result, which the frame register reads back from the slot. The police
+FIFO holds the end record and the slot instead of the whole result. The
+end-record FIFOs stay in flops, because several contexts can end frames in
+the same cycle.
+
+Neither change moves a cycle of the units' behaviour. ``tb_commit`` makes
+the same number of checks as before at seeds 1 to 5 and 7, and the bank's
+write row is the same as before whenever its grant is one-hot, which the
+bank asserts.
+
+The reworked units have not been through ``make synth-unit`` yet, so there
+are no figures after the rework, and whether the buffer manager meets its
+budget is open. The two crossbars alone (the 18-way write select in each of
+the eight banks and the eight-way read select for each of the 18 readers)
+have 8 x 18 x 630 = 90,720 crossing points each, which took 1.6 (read) and
+2.5 (write) cells per point before the rework, so we expect the buffer manager to stay above 300,000
+cells until writers or readers share select lanes, for example one write
+lane per port for its two receive contexts. That changes the write
+arbitration and its wait bound, so it needs its own review and proof.
+
 Whole switch
 ~~~~~~~~~~~~
 
