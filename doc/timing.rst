@@ -364,9 +364,36 @@ the same number of checks as before at seeds 1 to 5 and 7, and the bank's
 write row is the same as before whenever its grant is one-hot, which the
 bank asserts.
 
-The reworked units have not been through ``make synth-unit`` yet, so there
-are no figures after the rework, and whether the buffer manager meets its
-budget is open. The two crossbars alone (the 18-way write select in each of
+``make synth-unit UNIT=bj_commit`` on commit 7fb2245 (RTL of b057e95, one
+core on a loaded machine) gives the reworked commit stage. Its worst path
+runs from ``ct_count_i`` through the cut-through decision to ``enq_req_o``,
+an input to output path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Budget
+     - Yosys time
+     - WNS netlist
+     - WNS buffered
+     - Hold WNS
+     - Largest submodules (cells)
+   * - ``bj_commit``
+     - 7fb2245
+     - 77,595 (83,797 buffered)
+     - 100,000
+     - 6 min
+     - 924
+     - 889
+     - 55
+     - the 18 end-record FIFOs 49,482, ``u_ct`` 13,325, the contexts'
+       own logic 6,898. The two result RAMs are 8 register-file tiles
+
+The reworked buffer manager has not been through ``make synth-unit`` yet, so
+whether it meets its budget is open. The two crossbars alone (the 18-way write select in each of
 the eight banks and the eight-way read select for each of the 18 readers)
 have 8 x 18 x 630 = 90,720 crossing points each, which took 1.6 (read) and
 2.5 (write) cells per point before the rework, so we expect the buffer manager to stay above 300,000
