@@ -122,6 +122,7 @@ task test_regs();
       end
     end
     $display("FIGURE read_write_same_cycle %0d cases", same_cycle);
+    check(same_cycle > 0, "no read met a write of its address in the same cycle");
   end
 endtask
 

@@ -447,6 +447,7 @@ task sched_finish(int ports[$], longint start_at, longint stop_at, string label)
   end
   $display("FIGURE %s %0d hold edges, %0d first starts exact, %0d starts within their gates",
            label, gates.hold_edges, total_exact, total_starts);
+  check(total_starts > 0, $sformatf("%s: no frame start was checked against its gate", label));
   finish_traffic();
 endtask
 

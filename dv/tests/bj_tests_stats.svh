@@ -139,6 +139,11 @@ task test_stats_lines();
   for (int p = 0; p < NUM_NET_PORTS; p++)
     send(p, 0, frame_from("smoke", p, station_mac(fast_peer(p)), p));
   wait_quiet();
+  foreach (addrs[i]) begin
+    logic [31:0] value;
+    reg_read(addrs[i], value);
+    check(value != 0, $sformatf("counter 0x%04x holds nothing before the reset", addrs[i]));
+  end
   reset_dut();
   foreach (addrs[i]) begin
     first.push_back(new_cmd(0, addrs[i], 32'hDEAD, 0));
