@@ -52,6 +52,8 @@ module bj_gate_params
   localparam int ChangeW = SEC_W + NS_W;
   localparam int BankRows = 2 * NUM_LISTS;
   localparam int BankAddrW = $clog2(BankRows);
+  localparam int ListSpan = 1 << LIST_W;
+  localparam int BankSpan = 1 << BankAddrW;
 
   localparam int RegCtrl = 0;
   localparam int RegAdminCycle = 3;
@@ -90,9 +92,21 @@ module bj_gate_params
 
   // A row reads as zero until it is first written, as the flops it replaces
   // did after reset, so the RAMs need no clearing pass
-  logic [NUM_LISTS-1:0] admin_valid_q;
-  logic [BankRows-1:0] bank_valid_q;
-  logic [BankRows-1:0] change_valid_q;
+  logic [ListSpan-1:0] admin_valid_q;
+  logic [BankSpan-1:0] bank_valid_q;
+  logic [BankSpan-1:0] change_valid_q;
+
+  // Per-list inputs padded to the span of a list index, so that every
+  // select stays in range
+  logic [ListSpan-1:0] oper_sel;
+  logic [ListSpan-1:0] change_sel;
+  logic [ListSpan-1:0] pending;
+  logic [ListSpan-1:0] math_req;
+
+  assign oper_sel   = ListSpan'(oper_sel_i);
+  assign change_sel = ListSpan'(change_sel_i);
+  assign pending    = ListSpan'(pending_i);
+  assign math_req   = ListSpan'(math_req_i);
 
   // Register access, second cycle
   logic reg_any;
@@ -160,8 +174,8 @@ module bj_gate_params
         acc_wdata_q        <= reg_req_i.wdata;
         acc_strb_q         <= reg_req_i.strb;
         acc_admin_valid_q  <= admin_valid_q[reg_list_i];
-        acc_oper_valid_q   <= bank_valid_q[bank_addr(reg_list_i, oper_sel_i[reg_list_i])];
-        acc_change_valid_q <= change_valid_q[bank_addr(reg_list_i, change_sel_i[reg_list_i])];
+        acc_oper_valid_q   <= bank_valid_q[bank_addr(reg_list_i, oper_sel[reg_list_i])];
+        acc_change_valid_q <= change_valid_q[bank_addr(reg_list_i, change_sel[reg_list_i])];
       end
     end
   end
@@ -247,7 +261,7 @@ module bj_gate_params
   end
 
   assign bank_we    = copy_q;
-  assign bank_waddr = bank_addr(acc_list_q, !oper_sel_i[acc_list_q]);
+  assign bank_waddr = bank_addr(acc_list_q, !oper_sel[acc_list_q]);
 
   // Calculator jobs, one list at a time. The next job is read and offered
   // while the one before runs, so the calculator waits for no RAM read.
@@ -290,10 +304,10 @@ module bj_gate_params
   assign bank_re  = reg_any || sched_rd || job_rd;
   assign lin_re   = sched_rd;
   always_comb begin
-    if (reg_any) bank_raddr = bank_addr(reg_list_i, oper_sel_i[reg_list_i]);
+    if (reg_any) bank_raddr = bank_addr(reg_list_i, oper_sel[reg_list_i]);
     else if (sched_rd) begin
-      bank_raddr = bank_addr(sched_list_q, oper_sel_i[sched_list_q] ^ pending_i[sched_list_q]);
-    end else bank_raddr = bank_addr(job_list_q, !oper_sel_i[job_list_q]);
+      bank_raddr = bank_addr(sched_list_q, oper_sel[sched_list_q] ^ pending[sched_list_q]);
+    end else bank_raddr = bank_addr(job_list_q, !oper_sel[job_list_q]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -320,7 +334,7 @@ module bj_gate_params
         end
         JobRead: begin
           if (job_rd) begin
-            job_valid_q <= bank_valid_q[bank_addr(job_list_q, !oper_sel_i[job_list_q])];
+            job_valid_q <= bank_valid_q[bank_addr(job_list_q, !oper_sel[job_list_q])];
             job_state_q <= JobData;
           end
         end
@@ -331,7 +345,7 @@ module bj_gate_params
           job_advance_q  <= job_valid_q ? bank_rdata.advance : '0;
           job_state_q <= JobOffer;
         end
-        JobOffer: if (!math_req_i[job_list_q] || job_gnt_i) job_state_q <= JobIdle;
+        JobOffer: if (!math_req[job_list_q] || job_gnt_i) job_state_q <= JobIdle;
         default:  job_state_q <= JobIdle;
       endcase
       if (job_done_i) run_q <= 1'b0;
@@ -361,7 +375,7 @@ module bj_gate_params
     job_o.offset   = bj_lin_t'(lead_i) + bj_lin_t'(job_advance_q);
   end
 
-  assign job_req_o = job_state_q == JobOffer && math_req_i[job_list_q];
+  assign job_req_o = job_state_q == JobOffer && math_req[job_list_q];
 
   always_comb begin
     math_gnt_o  = '0;
@@ -387,9 +401,9 @@ module bj_gate_params
   assign job_done     = run_q && job_done_i;
   assign done_list    = step_done_i ? step_list_i : run_list_q;
   assign lin_we       = job_done;
-  assign lin_waddr    = bank_addr(run_list_q, !oper_sel_i[run_list_q]);
+  assign lin_waddr    = bank_addr(run_list_q, !oper_sel[run_list_q]);
   assign change_we    = job_done || step_done_i;
-  assign change_waddr = bank_addr(done_list, !change_sel_i[done_list]);
+  assign change_waddr = bank_addr(done_list, !change_sel[done_list]);
   assign change_wdata = {start_sec_i, start_ns_i};
   assign change_re    = reg_any;
 
@@ -458,7 +472,7 @@ module bj_gate_params
       .waddr_i(change_waddr),
       .wdata_i(change_wdata),
       .re_i   (change_re),
-      .raddr_i(bank_addr(reg_list_i, change_sel_i[reg_list_i])),
+      .raddr_i(bank_addr(reg_list_i, change_sel[reg_list_i])),
       .rdata_o(change_rdata)
   );
 
