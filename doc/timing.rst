@@ -384,24 +384,6 @@ with ``BJ_MACROS`` set, run through ``synth -run :fine``, ``techmap`` and
 ``abc``, and counted with ``stat``. They compare the two versions but do not
 predict the flow's figure, which before the rework was about twice the sum
 of these counts.
-Filtering, forwarding and management after the area rework
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The budgets are 300,000 cells for ``bj_psfp`` and 200,000 each for
-``bj_fwd_pipeline`` and ``bj_mgmt``. Three structures held most of the cells
-of these units: the stream identification table's read mux and per-entry
-mode muxes (``u_sid``), the 32,768 aging hit bits in flops
-(``u_age_hits``), and the statistics event logic, which picked the counter
-of a frame's cast and class with a mux over the whole increment row. Each
-was reworked as the unit notes describe. ``make synth-unit`` was run once
-per unit on the commit named in the table, one Yosys job on a machine with
-a load average near 20, so the times are wall times under that load.
-Buffer manager and commit after the area rework
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The figures before the rework are those of ``make synth`` on commit 3f0db11,
-split by module from the Yosys statistics of the two netlists. That target
-times only the linked switch, so it gives no WNS per unit.
 
 .. list-table::
    :header-rows: 1
@@ -454,6 +436,66 @@ still far away. What is left is per list by design: two 64-bit slot times
 with their comparators, the running cycle end and the next entry in every
 walker, and eight 35-bit countdowns with their minimum and saturation in
 every time to close.
+
+Filtering, forwarding and management after the area rework
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The budgets are 300,000 cells for ``bj_psfp`` and 200,000 each for
+``bj_fwd_pipeline`` and ``bj_mgmt``. Three structures held most of the cells
+of these units: the stream identification table's read mux and per-entry
+mode muxes (``u_sid``), the 32,768 aging hit bits in flops
+(``u_age_hits``), and the statistics event logic, which picked the counter
+of a frame's cast and class with a mux over the whole increment row. Each
+was reworked as the unit notes describe. ``make synth-unit`` was run once
+per unit on the commit named in the table, one Yosys job on a machine with
+a load average near 20, so the times are wall times under that load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Budget
+     - Yosys time
+     - WNS netlist
+     - WNS buffered
+     - Hold WNS
+     - Largest submodules (cells)
+   * - ``bj_fwd_pipeline``
+     - e3c38ea
+     - 71,715
+     - 200,000
+     - 6 min
+     - -1,312
+     - 1,353
+     - 67
+     - ``u_fdb`` 46,608 (the live-value tables of the three copies),
+       ``u_engine`` 13,536, ``u_age_hits`` 1,317 plus four tiles
+
+The forwarding pipeline was 292,426 cells before. Its netlist WNS comes from
+``init_done_o`` driving the write data of the four hit-bit tiles before any
+buffer is inserted (4 cells), as the FDB write address did before, and it
+is gone after buffering.
+
+``make synth-unit`` of ``bj_psfp`` and of ``bj_mgmt`` waited for a free
+synthesis slot for two hours and one hour and was then withdrawn, so both
+units have no figure after the rework yet. Their last measured figures are those of the unit table above
+(475,241 and 272,408 cells). In ``u_sid`` the flops now hold 242 bits per
+entry (valid, key and care bits) and feed only the compare, so the next run
+will show how far the compare and the write enables of those 62,000 flops
+still lie above the budget of ``bj_psfp``.
+
+Buffer manager and commit after the area rework
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures before the rework are those of ``make synth`` on commit 3f0db11,
+split by module from the Yosys statistics of the two netlists. That target
+times only the linked switch, so it gives no WNS per unit.
+
+.. list-table::
+   :header-rows: 1
+
    * - Unit
      - Commit
      - Cells
@@ -517,29 +559,6 @@ an input to output path.
      - WNS buffered
      - Hold WNS
      - Largest submodules (cells)
-   * - ``bj_fwd_pipeline``
-     - e3c38ea
-     - 71,715
-     - 200,000
-     - 6 min
-     - -1,312
-     - 1,353
-     - 67
-     - ``u_fdb`` 46,608 (the live-value tables of the three copies),
-       ``u_engine`` 13,536, ``u_age_hits`` 1,317 plus four tiles
-
-The forwarding pipeline was 292,426 cells before. Its netlist WNS comes from
-``init_done_o`` driving the write data of the four hit-bit tiles before any
-buffer is inserted (4 cells), as the FDB write address did before, and it
-is gone after buffering.
-
-``make synth-unit`` of ``bj_psfp`` and of ``bj_mgmt`` waited for a free
-synthesis slot for two hours and one hour and was then withdrawn, so both
-units have no figure after the rework yet. Their last measured figures are those of the unit table above
-(475,241 and 272,408 cells). In ``u_sid`` the flops now hold 242 bits per
-entry (valid, key and care bits) and feed only the compare, so the next run
-will show how far the compare and the write enables of those 62,000 flops
-still lie above the budget of ``bj_psfp``.
    * - ``bj_commit``
      - 7fb2245
      - 77,595 (83,797 buffered)
@@ -563,17 +582,25 @@ arbitration and its wait bound, so it needs its own review and proof.
 Whole switch
 ~~~~~~~~~~~~
 
-The bottom-up run was started with three Yosys jobs and stopped after 97
-minutes, with ``bj_psfp`` and ``bj_time_gate`` still in Yosys and the
-receive adapter begun, so the switch was never linked and no whole-switch
-figure of the current RTL exists. Had ``bj_psfp`` finished, the run would
-still have needed the two receive adapters, and then the link and timing
-of more than 3.9 million cells (the finished netlists with every port
-instance counted, before the receive adapters, stream filtering and the
-gate engine). The link step itself was checked on the
-finished netlists (the top, ``bj_commit`` and ``bj_queue_manager``), which
-OpenSTA read and linked without error. The unit timing runs above went on
-one further core beside the three Yosys jobs.
+``make synth`` (three Yosys jobs) was run once more on commit 3f0db11, in the
+background of a machine whose load average stood near 20. Every unit
+finished this time, and the switch was linked for the first time. The unit
+netlists are those of the unit table above, with ``bj_time_gate`` at
+1,524,508 cells after 110 minutes of Yosys and ``bj_psfp`` at 482,660 after
+97. OpenROAD linked the 5,310,233 cells of the whole switch (the nine ports
+counted one by one) in 236 seconds with a peak of 13.4 GB, and wrote
+``1_synth.odb``.
+
+The timing of the linked switch was not reached. Its first report had
+counted the cells and was still computing the worst slack after ten minutes,
+at 15.4 GB, when it was stopped so that the test builds beside it would not
+run out of memory. The switch therefore has no whole-switch WNS, TNS or
+hold figure. The per-unit figures above are the timing we have, and the
+units that lie far over their budgets (the gate engine, stream filtering,
+the buffer manager and management) are also the ones whose netlists have no
+timing after their rework. A link of 5.3 million cells would in any case
+need most of the machine's 24 GB for the buffered report, so the next run
+should come after the area work has brought the switch near its budget.
 
 Worst paths
 -----------
