@@ -206,13 +206,14 @@ wait at the bank and the 3 cycles from the grant to the row:
   state for a request it has not granted.
 * Every later frame read is loaded in the cycle the row that names it
   returns (its ``next2`` goes straight into the request register).
-* ``rd_urgent`` is high while the frame has reads left and the rows in the
-  reader's FIFO plus its granted frame reads not yet returned are fewer than
-  two. It is registered from the next cycle's state, so it is high together
+* ``rd_urgent`` is high while the frame has reads left and fewer than three
+  of the reader's rows are in its FIFO, held, or granted and on their way
+  back. It is registered from the next cycle's state, so it is high together
   with the read it covers.
 * ``bj_tx_adapter`` passes the flag on only while its side has a frame in
-  flight, and holds back the preemptable side's flag while an express frame
-  is in flight. At most nine sides are therefore urgent.
+  flight. The preemptable side keeps its flag while an express frame starts,
+  because the MAC goes on taking its beats until it preempts the frame, so
+  both sides of a port can be urgent for a while.
 
 At a frame start cells 0 and 1 come from staging and last 13.1 cycles at
 25 Gb/s. Cell 2 is loaded in the start cycle, waits at most 9 cycles and is
@@ -222,16 +223,16 @@ together meets again only in the bank of cell 2, because the next cells lie
 in the next banks and the convoy leaves each bank one side per cycle. Eight
 rows of read-ahead (52 cycles at 25 Gb/s) cover the rest of the frame.
 
-The turnaround table holds for each read, but the two reads of a side share
-one request register, so the second read waits for the first one's grant
-before its own wait starts. A side whose every read waits the full 9 cycles
-gets one cell per 10 cycles, short of one per 6.55 at 25 Gb/s, and
-``tb_tx_port_net`` fails for that reason in its last case, which grants
-every urgent read after exactly 9 cycles (listed in
-``dv/tests/known_failures.txt``). The mid-frame guarantee therefore rests on
-the argument below and on the aligned runs of the unit testbench, not on the
-proof. A hard bound needs a second request register per side towards the
-banks, or a wait of at most 5 cycles per urgent read.
+Each side has two request registers towards the banks, the second one on
+the other side's read stream while that stream has nothing urgent of its
+own (``doc/tx_port.rst``, "Reader"). The two frame reads of a side therefore
+wait at their banks at the same time, and a side whose every read waits the
+full 9 cycles still gets two cells per turnaround. ``tb_tx_port_net`` checks
+this in every run with a case that grants every urgent read after exactly
+9 cycles, and no side runs dry. The ``bank_arbiter_urgent`` proof still
+assumes that the two sides of a port are never urgent together, which the
+reader no longer keeps to, so the case of a port whose two urgent reads meet
+at one bank is covered by simulation only.
 
 The full-budget bound needs the bank to have stolen no write slot in the 50
 cycles before the urgent reads arrive. A side reads a bank once every eight

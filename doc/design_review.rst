@@ -194,9 +194,12 @@ case in the test plan (``doc/verification.rst``).
      - Each list keeps only its running entry and two slots with comparators
        in flops; the next-change arithmetic runs in calculators shared by all
        lists.
-     - ``tb_time_gate``, ``make synth-unit UNIT=bj_time_gate`` (finishes
-       in 40 minutes but gives 1.52 million cells, far over the budget); the
-       whole switch is not yet linked (``doc/timing.rst``)
+       The list parameters, change times and staged step results of all
+       lists now sit in shared RAMs behind one list controller.
+     - ``tb_time_gate``, ``tb_gate_dense``, ``make synth-unit
+       UNIT=bj_time_gate`` (1.52 million cells before the parameter RAMs,
+       not yet run after them), ``make synth`` (the whole switch linked at
+       5.31 million cells, its timing not reached; ``doc/timing.rst``)
    * - CR9
      - minor
      - Rewriting stream filter 2 without ``BLOCK_OVERSIZE`` reads back the
@@ -209,9 +212,10 @@ case in the test plan (``doc/verification.rst``).
      - Three planted faults survive, one more than the two waivers allowed.
      - A reset read of every gate's octet count and a check of the first
        lookup after reset kill M38 and M39. M58 stays waived with its
-       argument. Five waivers stand, three over the limit, because three new
-       rows (M66, M83, M91) have no killing case yet. The dense gate case
-       (``tb_gate_dense``) kills M92.
+       argument. New directed cases kill M66 (``tb_tx_ct``), M83
+       (``tb_tx_port_net``), M103 (``tb_psfp``) and M92 (``tb_gate_dense``).
+       Three waivers stand, one over the limit: M58, M91 and M129, a fault in
+       the commit heads that only the policing request shows.
      - ``tb_psfp``, ``make mutants``
    * - CR11
      - major
@@ -220,9 +224,11 @@ case in the test plan (``doc/verification.rst``).
        answers and counts, selection across sides and length-aware gating,
        each also bound as assertions in simulation. Cell ownership, queue
        order, the gate engine's cycle boundary and the express bound are not
-       proved yet, and coverage is not measured.
+       proved yet. ``make coverage`` measures line coverage and covergroups,
+       so far over the unit testbenches only.
      - ``make formal`` (``queue_manager``, ``tx_select``, ``tx_lag``),
-       ``tb_queue_manager``, ``tb_tx_port``
+       ``tb_queue_manager``, ``tb_tx_port``, ``make coverage``
+       (``doc/verification.rst``)
    * - RV1
      - critical
      - A frame cut through at equal speeds passes wholly through the window,
@@ -235,10 +241,13 @@ case in the test plan (``doc/verification.rst``).
      - critical
      - Eighteen sides urgent at one bank: the last is served about 21 cycles
        late and a frame runs dry after its first beat.
-     - Only one side per port drains, so at most nine are urgent, and urgent
-       reads go first with at most 9 cycles of wait.
-     - ``make formal`` (``bank_arbiter_urgent``), ``tb_bm_storm``,
-       ``start_align`` (fails, see the known issues)
+     - Urgent reads go first with at most 9 cycles of wait. The preemptable
+       side of a port keeps its flag while an express frame of the port
+       starts, because the MAC still sends the preemptable frame until it
+       preempts it, so for that while both sides of a port are urgent and
+       the proof's assumption of at most nine urgent sides does not hold.
+     - ``make formal`` (``bank_arbiter_urgent``, nine urgent sides),
+       ``tb_bm_storm``, ``tb_tx_port_net``, ``start_align``
    * - RV3
      - critical
      - At 1 Gb/s the decision waits behind an 8-copy broadcast in the linker
