@@ -1060,6 +1060,22 @@ testbench's own checks then kill each of them: M124 at the counter model one
 cycle later, M125 at a port hold and M126 at a stream gate tick that differ
 from the schedule model.
 
+The commit rework added two rows in its head queues (M128, M129), and M121
+was redrawn on the pending count of the reworked contexts. ``tb_commit``
+kills M128. M129 makes a context that is being refilled show the OR of its
+stale head flops and the RAM head, which corrupts only the policing request
+and the copy count of the preemptable budget. ``tb_commit`` does not compare
+the policing request with its model, so M129 survives it and is waived until
+that check exists.
+
+M103 (the filter table written early against the wildcard flags) is now
+killed by a directed case of ``tb_psfp`` that clears a block with a filter
+write while frames of that filter arrive every cycle. M66 is killed by a
+case of ``tb_tx_ct`` whose sink takes a beat every cycle, so stream beats
+meet window reads in flight, and M83 by the read-bound case that
+``tb_tx_port_net`` now runs every time. Three waivers remain (M58, M91 and
+M129), one more than the requirements allow.
+
 Proofs
 ------
 

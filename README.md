@@ -34,13 +34,17 @@ What the RTL does today:
   frame timestamps, 64-octet cells with two-ahead pointers, an FCS check on
   every frame, and discard of errored, runt and oversize frames.
 - Buffer manager with 16,384 cells in eight single-port banks. Each bank
-  alternates write and read slots, so a write or discard waits at most 41
+  alternates write and read slots, so a write or discard waits at most 49
   cycles and a read at most 35, urgent transmit reads go first with at most
-  9 cycles of wait, and one slot serves every reader of the same cell. Read
+  9 cycles of wait, and one slot serves every reader of the same cell. Each
+  transmit side keeps two reads waiting at the banks at once. Read
   counts with same-address forwarding for multicast, and admission against
   per-context reserves, per-port and per-class thresholds and a headroom in
   the shared pool, so frames are refused whole under overload.
-- Forwarding pipeline at one header per cycle and a fixed 8 cycles: VLAN table
+- Header arbiter that serves express contexts first and a waiting
+  preemptable header after at most two express grants (waits of at most 13
+  and 27 cycles, proved), and a forwarding pipeline at one header per cycle
+  and a fixed 8 cycles: VLAN table
   of 4,096 entries with ingress rules, a 4-way hashed FDB of 8,192 entries with
   hardware learning at commit, aging with hit bits, flush by port, FID or all,
   512 multicast groups, flooding, link-local traps and directed host frames.
@@ -49,7 +53,8 @@ What the RTL does today:
   with IPV and the invalid-receive and octets-exceeded closures, 256
   two-rate meters applied at commit, wildcard filters by priority for
   unidentified frames, and DEI set on yellow frames that leave tagged.
-- Commit stage that serves express contexts before preemptable ones, and a
+- Commit stage that serves express contexts before preemptable ones and keeps
+  its results in RAM, and a
   queue manager with 9 x 8 class queues over a shared descriptor pool,
   multicast by reference and tail drop.
 - Time and gate engine: time counter with set and atomic step, gate control
@@ -57,7 +62,8 @@ What the RTL does today:
   operational copies, swaps at cycle boundaries with roll-forward of a past
   base time, hold and release a programmable advance ahead, exact time to
   close per class, and offset steps applied to every list in one cycle. Each
-  list keeps its running entry and two slots with comparators, and the
+  list keeps its running entry and two slots with comparators, the list
+  parameters sit in shared RAMs behind one list controller, and the
   next-change arithmetic runs in five calculators shared by all lists.
 - Transmission selection per port and side with strict priority, per-class
   express or preemptable status changed at frame boundaries, gates, hold of
@@ -128,11 +134,11 @@ The throughput window is 200,000 cycles after warm-up, with every egress
 behind a standing queue so that store-and-forward latency does not show as
 idle wire (`doc/verification.rst`).
 
-Timing after synthesis is in `doc/timing.rst`. After buffering, the queue
-manager (434 ps), commit (1,086 ps), forwarding (1,354 ps) and management
-(972 ps) meet timing on their own, measured on earlier RTL, and the reworked
-transmit port (706 ps) and receive adapter (991 ps) meet it with
-`make synth-unit`. No whole-switch figure exists.
+Timing after synthesis is in `doc/timing.rst`. After buffering, forwarding
+(1,353 ps) and commit (889 ps) meet timing on their own after their rework,
+and the queue manager (434 ps), management (972 ps), transmit port (618 ps)
+and receive adapter (991 ps) did on earlier RTL (`make synth-unit`). The
+whole switch was linked by `make synth` but not timed.
 
 ## Layout
 
@@ -145,17 +151,12 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- Two tests fail and stay in the suite, each listed with its reason in
-  `dv/tests/known_failures.txt`:
-  - `start_align`: with every port's gate opening at once, the preemptable
-    side of port 3 ran dry 12 cycles after its first beat, because it lost
-    its read urgency when the express frame of the same port started while
-    the MAC was still sending the preemptable frame. The preemptable side
-    now keeps its flag, and the test has not been rerun on that design.
-  - `tb_time_gate_dense`: every list at 32-cycle entries with truncated last
-    entries, swaps and steps. Everything passes up to the first check after
-    a forward step, where stream gate 11 is still on its old entry. Not
-    traced.
+- One test fails and stays in the suite, listed with its reason in
+  `dv/tests/known_failures.txt`: in `start_align`, with every port's gate
+  opening at once, the preemptable side of port 3 runs dry 12 cycles after
+  its first beat, while the express frame of the same port starts 3 cycles
+  later. Keeping the preemptable side's read urgency through the express
+  start did not change the failure, and its cause is not traced.
 - Transmit read bounds: each side keeps two reads waiting at the banks at
   once (the second on the other side's read stream), and `tb_tx_port_net`
   shows no side running dry with every urgent read granted at its 9-cycle
@@ -166,64 +167,80 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   proof does not cover a port whose two urgent reads meet at one bank.
 - Cut-through latency: the specification's stage-by-stage worst case from
   1 Gb/s in to 1 Gb/s out, with every express header arriving at once, adds
-  up to 71 cycles, 7 over the target. The forwarding arbiter now lets two
-  express grants pass a waiting preemptable header before it serves one,
-  which brings the express wait from 17 to 13 cycles and the preemptable
-  wait from 18 to 27 (both exact, `fwd_arbiter`). No arbiter can do much
-  better, because the express headers of eight ports arriving together need
-  eight cycles of a pipeline that takes one header a cycle, so the target
-  needs a shorter path after the handshake. The worst measured figure is in
-  the table above.
+  up to 71 cycles, 7 over the target, although the worst measured case is
+  62 (`ct_latency_worst`). The header arbiter now lets two express grants
+  pass a waiting preemptable header before it serves one, which brings the
+  proved express wait from 17 to 13 cycles and the preemptable wait from 18
+  to 27 (`fwd_arbiter`). No arbiter can do much better, because the express
+  headers of eight ports arriving together need eight cycles of a pipeline
+  that takes one header a cycle, so the target needs a shorter path after
+  the handshake.
 - Express isolation at commit is strict: express contexts always go first,
   so a sustained express overload can hold preemptable frames at commit
   without bound. Express isolation under a preemptable storm also relies on
   the preemptable queues' frame thresholds, because nothing reserves
   descriptors for express copies (`storm_isolation` caps them at 256).
-- Area against the plan's budget (`make synth-unit`): the network transmit
-  port is 169,145 cells against 100,000, and its cut-through reader 23,900
-  against 20,000. The receive adapter is 48,979 against 60,000. The buffer
-  manager (440,099), forwarding (292,426), stream filtering (475,241),
-  commit (195,897) and management (272,408) were not reworked and are over
-  their budgets. The gate engine was restructured into slots and shared
-  calculators, but its first finished synthesis gives 1,524,508 cells
-  against 150,000 and 40 minutes of Yosys against 30, with a netlist WNS of
-  -2,230 ps from the time counter to the time to close (`doc/timing.rst`).
-- Timing: the whole switch has not been synthesized as one or linked
-  bottom up. No unit has been laid out. `make pnr` is written and was checked
-  on one small module (`doc/timing.rst`).
+- Area against the plan's budget (`make synth-unit`, or `make synth` where
+  marked, cells of the Yosys netlist):
+
+  | Unit | Cells | Budget | RTL measured |
+  |---|---|---|---|
+  | Forwarding | 71,715 | 200,000 | after its rework |
+  | Commit | 77,595 | 100,000 | after its rework |
+  | Receive adapter, network port | 48,979 | 60,000 | current |
+  | Queue manager (`make synth`) | 137,349 | 120,000 | current |
+  | Transmit port, network port | 170,410 | 100,000 | before the row RAMs |
+  | Buffer manager (`make synth`) | 443,347 | 300,000 | before the row select change |
+  | Stream filtering (`make synth`) | 482,660 | 300,000 | before the identification rework |
+  | Management (`make synth`) | 272,740 | 200,000 | before the statistics rework |
+  | Gate engine (`make synth`) | 1,524,508 | 150,000 | before the parameter RAMs |
+
+  The transmit port, buffer manager, stream filtering, management and gate
+  engine were reworked after these runs, but their synthesis did not finish
+  on the shared machine, so they have no figure yet. The gate engine's own
+  Yosys gate counts fell by about a quarter (`doc/timing.rst`), which leaves
+  it several times over its budget: every list still holds two 64-bit slot
+  times with their comparators, and every port list its eight time-to-close
+  countdowns. The buffer manager's two crossbars are expected to keep it
+  over its budget until writers or readers share select lanes.
+- Timing: `make synth` linked the whole switch for the first time
+  (5,310,233 cells), but its timing report was stopped unfinished, so no
+  whole-switch WNS exists. Per-unit figures are in `doc/timing.rst`. No unit
+  has been laid out; `make pnr` was checked on one small module.
 - Proofs: `make formal` proves the queue manager's answers, tail drops and
-  frame counts, selection across sides and length-aware gating at the formal
-  size, besides the earlier single-unit proofs. Queue order and no loss are
-  checked in simulation only (`bj_cq_assert`), because the proof at the
-  ports did not close. Cell ownership across the buffer manager, the gate
-  engine's cycle-boundary rule and the express bound end to end are not
-  proved, and hold is proved at selection only.
+  frame counts, selection across sides, length-aware gating and the header
+  arbiter's two bounds at the formal size, besides the earlier single-unit
+  proofs. Queue order and no loss are checked in simulation only
+  (`bj_cq_assert`). Cell ownership across the buffer manager was tried at
+  32 cells and stayed undecided after 8 minutes, so it is not in the suite.
+  The gate engine's cycle-boundary rule and the express bound end to end
+  are not proved, and hold is proved at selection only.
 - Coverage: `make coverage` is written, but the suite has not been measured
   as a whole. The coverage build of the top-level testbench did not finish
-  in time, so no top-level test and no covergroup has been measured, and
-  only the unit testbenches' figures are in `doc/verification.rst`.
-- Planted faults: `make mutants` gives 76 killed, 1 proved equivalent and
-  8 survivors over 85 rows. Two survivors were fixed in the table afterwards
-  (M12 pointed at the wrong one of two identical lines, M49 is now caught by
-  `tb_tx_port`), and six are waived with their reasons in
-  `dv/mutants/waivers.txt`, four more than the two the requirements allow:
-  M58 and M103, and four new rows with no killing case yet (M66 in the
-  cut-through window, M83 in transmit read urgency, M91 and M92 in the gate
-  engine's calculator and walker). Since that run `dv/mutants/run.sh` shows
-  M66 killed by `tb_tx_ct` and M83 by `tb_tx_port_net`, their waivers are
-  gone, and M82 and M85 left the table because the transmit reader and
-  adapter lines they changed are gone. Four waivers stand, two over the
-  limit.
-  engine's calculator and walker). The eighteen rows added later for
-  forwarding, management, commit and the time counter (M110 to M127) were
-  run by unit with `dv/mutants/run.sh` and are all killed.
+  in 94 minutes on the shared machine, so no top-level test and no
+  covergroup has been measured, and only the unit testbenches' line
+  coverage is in `doc/verification.rst`, where the gate engine stays under
+  90 % because `tb_time_gate` ran past its time limit under coverage. CI
+  does not run `make coverage`.
+- Planted faults: 102 rows, among them 18 new ones in forwarding,
+  management, commit and the time counter, and new directed cases kill
+  M66, M83, M92 and M103. Three survivors are waived with their reasons in
+  `dv/mutants/waivers.txt`, one more than the two the requirements allow:
+  M58 (statistics pipeline), M91 (gate calculator) and M129 (commit heads,
+  whose fault only the policing request shows, which `tb_commit` does not
+  check).
 - Stream filtering: an identified frame whose own filter is disabled is not
   passed to a wildcard filter. A filter write takes 5 cycles. A flood on one
   meter commits at least 14 frames in 16 cycles.
-- `tb_commit` fails at seed 6 (not a suite seed): its model expects a frame
-  to cut through where the design's idle check is low. `tb_mgmt` fails when
-  its random stream is shifted, with `TBL_ERR` set after a command the model
-  expects to succeed. Neither is traced.
+- `tb_commit` fails at seed 6 (not a suite seed) on its end-of-run stimulus
+  thresholds (186 cut-through frames where it wants more than 200). The
+  idle-check failure it showed before was a testbench fault and is fixed.
+  `tb_mgmt` failed before when its random stream was shifted, with
+  `TBL_ERR` set after a command the model expects to succeed; two shifted
+  seeds tried now pass, and the case is not traced.
+- The testbench's receive MAC model keeps one FIFO per side; if the
+  specification's FIFO size per port means one FIFO for both sides, the
+  model's check is looser than that.
 - Time to close can read low in a cycle that a pending change cuts short or
   stretches, and an entry shorter than 32 cycles (after truncation by the
   cycle time) can delay the next change. Both limits are stated in
@@ -235,3 +252,4 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   Longer bursts are dropped at receive as `RX_DROP_COMMIT_FULL`.
 - At 65-octet frames a transmit side needs 8 cycles a frame against a wire time
   of 8.7 at 25 Gb/s, so one more cycle in that path would break line rate.
+- `tb_fwd_learn` does not notice when the hit bits of one FDB way are lost.
