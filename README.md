@@ -151,12 +151,19 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- One test fails and stays in the suite, listed with its reason in
-  `dv/tests/known_failures.txt`: in `start_align`, with every port's gate
-  opening at once, the preemptable side of port 3 runs dry 12 cycles after
-  its first beat, while the express frame of the same port starts 3 cycles
-  later. Keeping the preemptable side's read urgency through the express
-  start did not change the failure, and its cause is not traced.
+- Two tests fail and stay in the suite, listed with their reasons in
+  `dv/tests/known_failures.txt`:
+  - `start_align`: with every port's gate opening at once, the preemptable
+    side of port 3 runs dry 12 cycles after its first beat, while the
+    express frame of the same port starts 3 cycles later. Keeping the
+    preemptable side's read urgency through the express start did not
+    change the failure, and its cause is not traced.
+  - `ct_claim_late`, which passed before this round's merge: no cut-through
+    decision comes late any more at its seed, so the ring never loses a
+    claimed frame's first beat and the test stops before the refusal it
+    checks. The header arbiter and commit changes both move decision times,
+    and which one did it is not traced. The late refusal is still checked
+    at unit level by `tb_commit`.
 - Transmit read bounds: each side keeps two reads waiting at the banks at
   once (the second on the other side's read stream), and `tb_tx_port_net`
   shows no side running dry with every urgent read granted at its 9-cycle
