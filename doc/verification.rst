@@ -903,6 +903,48 @@ the repository and runs the test named in the row there. A row is drawn by
 a draw at the lines of one function, as for the editor's FCS path below. A
 row whose test is ``tb_top:<name>`` builds the top-level testbench in the copy
 and runs that test with seed 1.
+The copies are built without C++ optimization, which takes about 40 % less
+processor time than the suite's ``-O1`` and runs a unit testbench about twice
+as slow (``tb_commit``: 52 against 87 processor seconds to build, 7.5 against
+3.8 to run). A failed check, an assertion or the testbench's cycle watchdog
+kills a fault. A run that hits the 1,800-second limit is reported as out of
+time and fails the target, as does a row that does not build. The target ends
+with one line of counts over the whole table.
+
+Rows that moved, changed or came back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row names its line by number and by its exact text, and ``run.sh`` takes the
+matching line nearest to the number, so a rework usually only moves the
+number. Where a rework rewrote the line itself, the row was rewritten to put
+the same fault on the line that now does that job: M60 (statistics
+accumulator), M71 and M119 (commit result) and M121 (pending count of the
+reworked commit contexts). Five rows changed their catching test: M47 is
+proved equivalent by Yosys, M49 is caught by ``tb_tx_port``, M91 and M92 run
+``tb_gate_dense``, and M39 went to the top-level ``psfp_gate_reset`` and back
+to ``tb_psfp`` once the reset checks were in.
+
+M12 was drawn on the default clear of ``step_q`` in ``bj_mgmt_regs``. When
+register additions moved that line, ``run.sh`` matched the identical reset
+clear five lines above it instead, and that fault survived. The row was then
+pointed back at the default clear, so the surviving fault left the table. It
+is back as a row of its own, M130.
+
+Eight rows that had been dropped because their lines changed were put back
+with their old IDs, because their logic is still in the design: M06
+(forwarding table read data), M09 (free way of an FDB set), M14 (fraction
+carry, now in ``bj_time_counter``), M16 (bank read response after reset, now
+the response mask), M22 (frame leave at commit), M28 and M29 (editor end and
+byte enables) and M82 (a staging read stepping aside). All eight are killed,
+run with ``dv/mutants/run.sh`` on those rows: M06, M09, M14, M22 and M29 by a
+testbench check against the model, M28 and M16 by an assertion, and M82 by
+the read-bound check of ``tb_tx_port_net``. Four rows stay out, because their
+logic left the design: M08 and M10 (the first FDB engine's state machine and
+entry valid bit, replaced by the learning engine, whose faults are M32 to
+M37), M43 (a next-entry register of the gate walker before the shared
+calculators), and M85 (the rule that the preemptable side gave up its read
+urgency while an express frame was in flight, which the design no longer
+has).
 
 The cut-through units and the statistics RAM pipelines got these rows, each
 run with ``dv/mutants/run.sh ct stats``:

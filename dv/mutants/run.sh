@@ -68,11 +68,20 @@ PY
     args="$args +TEST=${test#*:} +SEED=1"
     tb=tb_top
   fi
-  if ! make -s -C "$dir" BUILD=build JOBS=2 "$bin" > "$dir/build.txt" 2>&1; then
+  # Unoptimized C++ builds in about 40 % less processor time than the suite's
+  # -O1 and runs a unit testbench about twice as slow, which is the quicker
+  # choice for a build that runs one seed
+  if ! make -s -C "$dir" BUILD=build JOBS=2 SIM_OPT=-O0 "$bin" > "$dir/build.txt" 2>&1; then
     echo "$id nobuild"
     return
   fi
-  if (cd "$dir" && timeout 900 "$bin" $args > run.log 2>&1) && grep -q '^PASS' "$dir/run.log"; then
+  # Only a failed check, an assertion or the testbench's own cycle watchdog
+  # kills a fault; running out of wall-clock time decides nothing
+  (cd "$dir" && timeout 1800 "$bin" $args > run.log 2>&1)
+  status=$?
+  if [ $status = 124 ]; then
+    echo "$id timeout"
+  elif [ $status = 0 ] && grep -q '^PASS' "$dir/run.log"; then
     echo "$id survived"
   else
     echo "$id killed"
@@ -91,9 +100,12 @@ killed=$(grep -c ' killed' "$work/results.txt" || true)
 survived=$(grep -c ' survived' "$work/results.txt" || true)
 nobuild=$(grep -c ' nobuild' "$work/results.txt" || true)
 equivalent=$(grep -c ' equivalent' "$work/results.txt" || true)
+timeout=$(grep -c ' timeout' "$work/results.txt" || true)
 waived=$(grep -c . dv/mutants/waivers.txt 2>/dev/null || true)
-echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $nobuild did not build"
+rows=$(grep -c . "$work/results.txt" || true)
+echo "mutants: $rows rows, $killed killed, $equivalent proved equivalent, $survived survived ($waived waived), $nobuild did not build, $timeout out of time"
 unwaived=$(grep ' survived' "$work/results.txt" | cut -d' ' -f1 | while read -r id; do
   grep -q "^$id " dv/mutants/waivers.txt 2>/dev/null || echo "$id"; done)
 [ -z "$unwaived" ] || { echo "mutants: unwaived survivors: $unwaived"; exit 1; }
 [ "${nobuild:-0}" = 0 ] || { echo "mutants: rows that do not build must leave the table"; exit 1; }
+[ "${timeout:-0}" = 0 ] || { echo "mutants: $timeout rows ran out of time, which decides nothing"; exit 1; }
