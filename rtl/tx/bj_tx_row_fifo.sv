@@ -25,9 +25,8 @@ module bj_tx_row_fifo #(
     output logic [CountW-1:0] count_o
 );
 
-  // The RAM never holds more than DEPTH - 1 rows beside the output register
-  localparam int RamDepth = RAM_DEPTH;
-  localparam int PtrW = RamDepth > 1 ? $clog2(RamDepth) : 1;
+  // RAM_DEPTH may exceed DEPTH, so that a small FIFO still maps to a macro
+  localparam int PtrW = RAM_DEPTH > 1 ? $clog2(RAM_DEPTH) : 1;
 
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
@@ -56,7 +55,7 @@ module bj_tx_row_fifo #(
   assign ram_write = push && !direct;
 
   function automatic logic [PtrW-1:0] bump(input logic [PtrW-1:0] ptr);
-    return ptr == PtrW'(RamDepth - 1) ? '0 : ptr + 1'b1;
+    return ptr == PtrW'(RAM_DEPTH - 1) ? '0 : ptr + 1'b1;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -93,7 +92,7 @@ module bj_tx_row_fifo #(
   // A RAM read never meets the write of its own row, because the row being
   // written is always behind the one being read
   bj_ram_tp #(
-      .DEPTH(RamDepth),
+      .DEPTH(RAM_DEPTH),
       .WIDTH(WIDTH)
   ) u_ram (
       .clk_i  (clk_i),
@@ -110,7 +109,7 @@ module bj_tx_row_fifo #(
   assign out_data_o = out_ram_q ? ram_rdata : out_q;
   assign count_o = count_q;
 
-  `BJ_ASSERT(RowFifoNoOverflow, in_valid_i && !clear_i |-> in_ready_o || !push)
+  `BJ_ASSERT(RowFifoRamFits, 32'(ram_count_q) <= RAM_DEPTH)
   `BJ_ASSERT(RowFifoCountInRange, count_q <= CountW'(DEPTH))
   `BJ_ASSERT(RowFifoCountSplit, count_q == ram_count_q + CountW'(out_valid_q))
   `BJ_ASSERT(RowFifoRamBound, ram_count_q < CountW'(DEPTH))
