@@ -1131,6 +1131,27 @@ error fails the target.
      - ``bj_bm_free_list`` with ``BJ_FORMAL`` (4 rows a bank, 32 cells)
      - A row handed out is never owned already, the free count equals the
        rows not owned, and a free row is offered within 3 cycles.
+   * - ``cell_alloc``
+     - The eight ``bj_bm_free_list`` and ``bj_bm_allocator`` with
+       ``BJ_FORMAL`` (32 cells, 4 streams), free entitlement and pops
+     - A bank hands the allocator only a cell in its free list, and a
+       context pops only a cell in a pre-allocation FIFO, never the same
+       cell as another context in that cycle. Frees come from the harness,
+       only of cells that were popped.
+   * - ``cell_free``
+     - The eight ``bj_bm_bank`` with ``BJ_FORMAL``, free reads, writes,
+       urgent flags and discard ops
+     - A bank pushes a cell onto its free list exactly two cycles after the
+       grant of its last read (the read whose readers bring the reads since
+       its write to the fanout) or of its discard op, and at no other time.
+       Contexts take only free cells and write their own, and the transmit
+       sides read only stored cells, never more often than the fanout.
+   * - ``cell_discard``
+     - ``bj_bm_discard`` (3 lanes), frames of 1 to 6 cells (two chain
+       reads in flight), free grants
+     - Each lane frees the cells of its own frame in order, each exactly
+       once, following the ``next2`` chain, and goes idle only after the
+       last.
    * - ``tx_select``
      - ``bj_tx_select``, free inputs
      - The preemptable side never starts while hold is requested, no side
@@ -1158,6 +1179,31 @@ error fails the target.
        accepts only destinations it asked for and flags a tail drop for each
        other one, and each queue's frame count equals the copies accepted
        less the copies popped.
+
+The three cell jobs make up the cell ownership proof of the buffer manager at
+32 cells, and they meet at the free lists. Each harness keeps a map with the
+state of every cell, updated from the ports of the units. In ``cell_alloc`` a
+cell is in its bank's free list, in a pre-allocation FIFO, or out. In
+``cell_free`` it is free, held by context n, written, stored with its reads
+left, waiting for a discard op, or on its way to the free list. ``cell_alloc``
+assumes that frees name only cells that are out, which ``cell_free`` proves,
+and ``cell_free`` assumes that contexts take only free cells, which
+``cell_alloc`` proves. Neither guarantee in a cycle depends on what the other
+side does in that cycle, so together they hold for the whole unit.
+``cell_free`` takes the discard ops as inputs, each naming a cell that waits
+for one, and ``cell_discard`` proves that the engine issues exactly those, one
+per cell of the frame. It assumes that a bank returns the row of a read op
+three cycles after the grant and that the row holds the ``next2`` the context
+wrote. The harnesses also state where the units keep each cell (every entry of
+a free list or FIFO, the ops in the two bank stages, the read count RAM and
+its forward register, the queue and the reads in flight of a lane) as part of
+the one property. That makes the property inductive, so k-induction decides
+each job. We compare entries pairwise instead of counting cells, because
+counts make the solver prove pigeonhole cases, and with them the induction
+step had not finished after two minutes. On a loaded machine ``cell_free``
+takes about 7 minutes (4 minutes of CPU time), ``cell_alloc`` about 6 (3 of
+CPU time) and ``cell_discard`` 12 s. A single harness of the whole unit with a
+map and no invariants was still undecided by PDR after eight minutes.
 
 Together ``tx_select`` and ``tx_lag`` give requirement (3) at selection: the
 select proof takes ``fresh`` and ``fit`` as free inputs and shows a start
@@ -1205,6 +1251,24 @@ the tree), and each failed there.
      - A tail drop follows the threshold check only, so a copy refused
        because the pool is dry is not flagged
      - Fails in the base case at step 16, after the pool has run dry
+   * - ``cell_alloc``
+     - The allocator asks a bank for a cell without checking that the
+       stream's pre-allocation FIFO has room, so a cell leaves the free list
+       and is lost when the FIFO is full
+     - Fails in the base case at step 8, once a FIFO has filled
+   * - ``cell_free``
+     - A read op also reaches the fanout when the count it read was 0, so
+       the first read of a multicast cell frees it
+     - Fails in the base case at step 6
+   * - ``cell_free``
+     - The read count takes the RAM value without the forward register
+       (DR7)
+     - A bounded run of the harness to depth 12 fails at step 7, two reads
+       of one cell in consecutive slots
+   * - ``cell_discard``
+     - A lane reads the row of cell 0 as well, so cell 2 comes back from
+       the chain a second time
+     - Fails in the base case at step 4
 
 The ``fwd_arbiter`` bounds are exact. With ``BJ_FV_TIGHT_EXPRESS`` the
 express bound is 12 and with ``BJ_FV_TIGHT_PREEMPT`` the preemptable bound
@@ -1226,9 +1290,9 @@ needs the length of each linked list in the entry RAM and the free count
 needs the pending return of every queue, and the harness sees neither at the
 ports. They are checked by
 simulation only (``bj_cq_assert`` and the unit's own ``PopInOrder``), as are
-the ownership of a cell across the receive contexts, commit, the queues and
-the read counts, the express delay bound end to end and the gate engine's
-cycle-boundary rule.
+the ownership of a cell outside the buffer manager (in the receive contexts,
+commit and the queues), the express delay bound end to end and the gate
+engine's cycle-boundary rule.
 
 Coverage
 --------

@@ -24,7 +24,6 @@ module bj_fv_cell_discard
     input logic       [NumLanes-1:0]            op_gnt_i
 );
 
-  localparam int LaneW = $clog2(NumLanes);
   localparam int RetLat = 3;
 
   // Reset in the first cycle only

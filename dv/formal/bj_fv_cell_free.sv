@@ -164,8 +164,8 @@ module bj_fv_cell_free
   logic [1:0] left_d[NUM_CELLS];
   logic [1:0] left_q[NUM_CELLS];
 
-  // Ops granted in each bank, seen at the ports, and the same two and three
-  // cycles later. The free of a cell is due in stage 2.
+  // Ops granted in each bank, seen at the ports, and the same ops one and two
+  // cycles later in stage 1 and stage 2. The free of a cell is due in stage 2.
   logic [NUM_BANKS-1:0][1:0] grant_kind;
   logic [NUM_BANKS-1:0][ROW_W-1:0] grant_row;
   logic [NUM_BANKS-1:0][ReadersW-1:0] grant_readers;
