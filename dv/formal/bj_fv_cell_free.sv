@@ -28,9 +28,9 @@ module bj_fv_cell_free
     input bj_class_t  [NUM_STREAMS-1:0]             rd_aclass_i,
     input logic       [NUM_STREAMS-1:0]             rd_urgent_i,
     // Discard lanes
-    input logic       [   NumLanes-1:0]            disc_valid_i,
-    input bj_cell_t   [   NumLanes-1:0]            disc_cell_i,
-    input logic       [   NumLanes-1:0]            disc_read_i,
+    input logic       [   NumLanes-1:0]             disc_valid_i,
+    input bj_cell_t   [   NumLanes-1:0]             disc_cell_i,
+    input logic       [   NumLanes-1:0]             disc_read_i,
     // Free list side, unused by the property
     input logic       [   NUM_BANKS-1:0]            avail_ready_i
 );
