@@ -2,3 +2,4 @@
 -f rtl/tx/bj_tx.f
 rtl/rx/bj_rx_ct_ring.sv
 dv/unit/tx/tb_tx_ct.sv
+rtl/tx/bj_tx_assert_express.sv

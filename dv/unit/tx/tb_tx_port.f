@@ -4,3 +4,4 @@ dv/unit/tx/tb_tx_port.sv
 rtl/tx/bj_tx_fit_pkg.sv
 rtl/tx/bj_tx_assert_lag.sv
 rtl/tx/bj_tx_assert_select.sv
+rtl/tx/bj_tx_assert_express.sv
