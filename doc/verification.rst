@@ -1180,7 +1180,15 @@ checks the two arbiter bounds, leaving out the grant slots that a VLAN table
 write skips.
 ``bj_tx_assert_lag`` and ``bj_tx_assert_select`` (``rtl/tx/``, bound by
 ``tb_tx_port``) check the fit rule, the freshness and the stable front entry,
-and the other side's class at a start.
+and the other side's class at a start. ``bj_tx_assert_express`` (bound into
+``bj_tx_port`` by ``tb_tx_port``, ``tb_tx_port_net`` and ``tb_tx_ct``) checks
+the express bound. From the first cycle in which ``exp_eligible_o`` is high,
+the express side must offer the first beat within 8 cycles, and it must never
+offer one without such a wait.
+Cut-through frames are left out, because their first beat also waits for the
+lead of the ingress (section "Cut-through" of ``doc/interface.rst``), which
+can take well over 8 cycles. With the bound lowered to 3 in a copy of the
+checker, ``tb_tx_port`` fails on ``PortExpressBound``.
 
 Planted faults and tighter bounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1227,8 +1235,23 @@ needs the pending return of every queue, and the harness sees neither at the
 ports. They are checked by
 simulation only (``bj_cq_assert`` and the unit's own ``PopInOrder``), as are
 the ownership of a cell across the receive contexts, commit, the queues and
-the read counts, the express delay bound end to end and the gate engine's
+the read counts, the express delay bound and the gate engine's
 cycle-boundary rule.
+
+For the express bound we ran a harness of ``bj_tx_select`` and
+``bj_tx_adapter`` of a network port with ``BJ_FORMAL``. It drives
+``exp_eligible_o`` as ``bj_tx_port`` does and leaves gates, fit, credit,
+hold, preemption status and MAC ready free. Bank reads are answered
+``RD_LAT`` cycles after a grant, which comes within 17 cycles for an urgent
+read and 35 otherwise, with rows of a legal octet count, and queue heads hold
+until popped. PDR had not decided
+it after 25 minutes on the shared machine, and the base case of k-induction
+held to step 12. We then cut the traffic down step by step to stored,
+unedited frames of 64 octets with class 1 express and class 0 preemptable,
+so that every row the banks return is full and last. PDR still had not
+decided it after 9 minutes and kept adding flops to its abstraction (about
+3,300 of them). The harness is not in the tree, because a job that does not
+decide fails ``make formal``.
 
 Coverage
 --------
