@@ -1244,9 +1244,8 @@ For the express bound we ran a harness of ``bj_tx_select`` and
 hold, preemption status and MAC ready free. Bank reads are answered
 ``RD_LAT`` cycles after a grant, which comes within 17 cycles for an urgent
 read and 35 otherwise, with rows of a legal octet count, and queue heads hold
-until popped. PDR had not decided
-it after 25 minutes on the shared machine, and the base case of k-induction
-held to step 12. We then cut the traffic down step by step to stored,
+until popped. PDR had not decided it after 25 minutes on the shared machine,
+and the base case of k-induction held to step 12. We then cut the traffic down step by step to stored,
 unedited frames of 64 octets with class 1 express and class 0 preemptable,
 so that every row the banks return is full and last. PDR still had not
 decided it after 9 minutes and kept adding flops to its abstraction (about
