@@ -6,8 +6,8 @@
 module bj_tx_assert_express
   import bj_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
+    input logic                        clk_i,
+    input logic                        rst_ni,
     input logic                        exp_eligible_o,
     input logic      [  NUM_SIDES-1:0] start_i,
     input bj_class_t [  NUM_SIDES-1:0] start_class_i,
