@@ -1249,7 +1249,8 @@ and the base case of k-induction held to step 12. We then cut the traffic down s
 unedited frames of 64 octets with class 1 express and class 0 preemptable,
 so that every row the banks return is full and last. PDR still had not
 decided it after 9 minutes and kept adding flops to its abstraction (about
-3,300 of them). The harness is not in the tree, because a job that does not
+3,300 of them), nor after 10 minutes on the adapter of the management port,
+which has no cut-through reader (about 4,500 flops). The harness is not in the tree, because a job that does not
 decide fails ``make formal``.
 
 Coverage
