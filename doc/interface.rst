@@ -1130,8 +1130,10 @@ therefore holds two frames of each class outside its queues.
 
 ``exp_eligible_o`` is high while an express frame is eligible by the rules
 above and the express side is idle, and stays high until the frame's first
-beat is offered. The first beat is offered within 8 cycles of the first cycle
-of eligibility, whatever the preemptable side is doing.
+beat is offered. The first beat of a stored frame is offered within 8 cycles
+of the first cycle of eligibility, whatever the preemptable side is doing. A
+cut-through frame's first beat also waits for the lead of its ingress (see
+Cut-through), so the bound does not apply to it.
 
 Cut-through
 -----------
