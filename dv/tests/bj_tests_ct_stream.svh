@@ -420,33 +420,38 @@ task test_ct_latency_worst();
         slow_sent));
 endtask
 
-// Late decisions. Port 0's MAC sends five short frames, a gap and then a long frame to port 1,
-// all at one beat per cycle. In the loaded rounds the MACs of ports 1 to 7 send short frames on
-// both contexts at one beat per cycle from 40 cycles before, which keeps the header arbiter
-// busy. Each short header then waits about 16 cycles, the header FIFO of port 0 fills, and the
-// long frame's header waits behind three others, so the long frame has more than 48 beats
-// stored at its decision and must be stored and counted. Alone, the same burst cuts through.
-// The short frames go to their own port's station, so they have no destination.
+// Late decisions. Port 0's MAC sends short frames and then a long frame to port 1, all at one
+// beat per cycle. In the loaded rounds every network port first sends a run of short
+// preemptable frames, which leaves headers waiting in every preemptable header FIFO, and then
+// ports 1 to 7 send short express frames. With a preemptable header waiting the arbiter makes
+// two express grants for every preemptable one, so among eight busy express contexts port 0 is
+// served once in 12 cycles while its frames come every 4. Its header FIFO fills, the long
+// frame's header goes in behind three others and waits about 48 cycles, so the long frame has
+// more than 48 beats stored at its decision and must be stored and counted. Alone, the same
+// burst cuts through. The short frames go to their own port's station, so they have no
+// destination.
 //
-// The gap lets the last short frame retire before the long frame's decision. Without it the
-// pending count of the context is still up in the rounds without load, and the long frame is
-// stored for that reason alone. It is kept short enough that under load the long header still
-// finds the FIFO full.
-localparam int LATE_SHORT_FRAMES = 5;
+// The preemptable headers are what makes the decision late. Without them port 0 would be
+// served once in 8 cycles, and the long frame decided with about 42 beats stored. The gap lets
+// the last short frame retire before the long frame's decision in the rounds without load,
+// where the pending count of the context would otherwise still be up and store the long frame
+// for that reason alone. Under load the short frames are still queued in the MAC when the gap
+// ends, so it costs nothing there.
+localparam int LATE_SHORT_FRAMES = 8;
 localparam int LATE_GAP_CYCLES = 12;
-localparam int LATE_LOAD_FRAMES = 24;
-localparam int LATE_LOAD_LEAD = 40;
+localparam int LATE_PRIME_FRAMES = 9;
+localparam int LATE_LOAD_FRAMES = 16;
+localparam int LATE_LOAD_LEAD = 36;
+localparam int LATE_ROUNDS = 8;
 
 task test_ct_claim_late();
   logic [31:0] count_before;
   logic [31:0] count_after;
   int late_total;
-  int stored_total;
   ct_setup(ct_fast_speeds);
   reg_expect(REG_CT_LATE_COUNT, 0, "CT_LATE_COUNT after reset");
   late_total = 0;
-  stored_total = 0;
-  for (int round = 0; round < 8; round++) begin
+  for (int round = 0; round < LATE_ROUNDS; round++) begin
     bit loaded;
     bj_frame long_frame;
     longint t;
@@ -454,10 +459,17 @@ task test_ct_claim_late();
     reg_read(REG_CT_LATE_COUNT, count_before);
     t = cycle + 20;
     for (int p = 0; p < NUM_NET_PORTS; p++) rx_burst[p] = (p == 0) || loaded;
+
+    // Preemptable headers first, then the express load
     if (loaded)
-      for (int p = 1; p < NUM_NET_PORTS; p++)
-        for (int k = 0; k < LATE_LOAD_FRAMES; k++)
-          send(p, k % 2, sized_frame(MIN_FRAME_OCTETS, station_mac(p), p), t);
+      for (int p = 0; p < NUM_NET_PORTS; p++) begin
+        for (int k = 0; k < LATE_PRIME_FRAMES; k++)
+          send(p, SIDE_PRE, sized_frame(MIN_FRAME_OCTETS, station_mac(p), p), t);
+        if (p != 0)
+          for (int k = 0; k < LATE_LOAD_FRAMES; k++)
+            ct_send(p, sized_frame(MIN_FRAME_OCTETS, station_mac(p), p), t + LATE_LOAD_LEAD);
+      end
+
     for (int k = 0; k < LATE_SHORT_FRAMES; k++)
       ct_send(0, sized_frame(MIN_FRAME_OCTETS, station_mac(0), 0), t + LATE_LOAD_LEAD);
     long_frame = ct_frame(3000, 1, 0);
@@ -478,15 +490,16 @@ task test_ct_claim_late();
     end else begin
       int stored;
       stored = !ct_cut(long_frame, 1);
+      $display("FIGURE ct_claim_late_round %0d id %0d %s, CT_LATE_COUNT up by %0d", round,
+               long_frame.id, stored ? "stored" : "cut through", count_after - count_before);
       check(count_after - count_before == 32'(stored), $sformatf(
             "round %0d: CT_LATE_COUNT went from %0d to %0d, and id %0d was %s", round,
             count_before, count_after, long_frame.id, stored ? "stored" : "cut through"));
       late_total += int'(count_after - count_before);
-      stored_total += stored;
     end
   end
-  $display("FIGURE ct_claim_late %0d of 4 long frames behind a busy header arbiter were late",
-           late_total);
+  $display("FIGURE ct_claim_late %0d of %0d long frames behind a busy header arbiter were late",
+           late_total, LATE_ROUNDS / 2);
   check(late_total > 0, "no decision was late, the test did not reach the refusal");
   ct_finish();
 endtask
