@@ -443,6 +443,8 @@ localparam int LATE_PRIME_FRAMES = 9;
 localparam int LATE_LOAD_FRAMES = 16;
 localparam int LATE_LOAD_LEAD = 36;
 localparam int LATE_ROUNDS = 8;
+localparam int LATE_LONG_MIN = 2000;
+localparam int LATE_LONG_MAX = 4000;
 
 task test_ct_claim_late();
   logic [31:0] count_before;
@@ -472,7 +474,7 @@ task test_ct_claim_late();
 
     for (int k = 0; k < LATE_SHORT_FRAMES; k++)
       ct_send(0, sized_frame(MIN_FRAME_OCTETS, station_mac(0), 0), t + LATE_LOAD_LEAD);
-    long_frame = ct_frame(3000, 1, 0);
+    long_frame = ct_frame(rnd_range(LATE_LONG_MIN, LATE_LONG_MAX), 1, 0);
     ct_send(0, long_frame, t + LATE_LOAD_LEAD + LATE_SHORT_FRAMES * ct_beats(MIN_FRAME_OCTETS) +
             LATE_GAP_CYCLES);
     wait_quiet();
@@ -490,10 +492,10 @@ task test_ct_claim_late();
     end else begin
       int stored;
       stored = !ct_cut(long_frame, 1);
-      $display("FIGURE ct_claim_late_round %0d id %0d %s, CT_LATE_COUNT up by %0d", round,
+      $display("FIGURE ct_claim_late_round %0d id %0d %0s, CT_LATE_COUNT up by %0d", round,
                long_frame.id, stored ? "stored" : "cut through", count_after - count_before);
       check(count_after - count_before == 32'(stored), $sformatf(
-            "round %0d: CT_LATE_COUNT went from %0d to %0d, and id %0d was %s", round,
+            "round %0d: CT_LATE_COUNT went from %0d to %0d, and id %0d was %0s", round,
             count_before, count_after, long_frame.id, stored ? "stored" : "cut through"));
       late_total += int'(count_after - count_before);
     end
