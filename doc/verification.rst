@@ -588,17 +588,15 @@ speed pair is printed as ``FIGURE ct_latency_<in>_to_<out>``.
        around the decision. Every cut copy must start within 64 cycles, and
        at least a third of the 1 Gb/s frames must cut through
    * - ``ct_claim_late``
-     - Port 0's MAC sends five short frames and, 12 cycles after them, a
-       3,000-octet frame to port 1 at one beat per cycle, eight times. The
-       gap lets the short frames leave commit before the long frame's
-       decision. In every other round the MACs of ports 1 to 7 send short
-       frames on both contexts at one beat per cycle from 40 cycles before,
-       so the long frame's header waits behind the short ones in its header
-       FIFO. Alone, the long frame must
-       cut through and ``CT_LATE_COUNT`` must not move. Under load the count
-       must rise by one exactly when the frame was stored, and at least one
-       of the four loaded rounds must be late. The short frames have no
-       destination
+     - Port 0's MAC sends eight short express frames, a 12-cycle gap and a
+       frame of 2,000 to 4,000 octets to port 1 at one beat per cycle, eight
+       times. In every other round each network port first sends nine short
+       preemptable frames and ports 1 to 7 then send short express frames, so
+       a preemptable header waits at the header arbiter, port 0 is served
+       about once in 12 cycles and the long frame's header waits behind three
+       others. Alone, the long frame must cut through and ``CT_LATE_COUNT``
+       must not move. Under load the count must rise by one exactly when the
+       frame was stored, and at least one loaded round must be late
    * - ``ct_reset_replay``
      - Reset while a 9,216-octet group copy goes out at 1 Gb/s, twice while
        the frame still comes in and twice after it has, then a frame of the
@@ -623,11 +621,14 @@ the contexts' cells at one bank. After the merge ``ct_mcast_speeds``,
 ``ct_reset_replay`` pass. The worst 1 to 1 Gb/s latency of
 ``ct_latency_worst`` was 61 cycles before the merge and 62 after it.
 
-``ct_claim_late`` fails in its first round, which has no load. Its three
-short frames still await commit when the long frame behind them is decided,
-so the long frame is stored for its pending count. That is a fault of the
-test, which needs a gap before the long frame, and the loaded rounds were not
-reached. ``start_align`` fails at cycle 51,605, in one of its early rounds.
+``ct_claim_late`` failed then in its first round, which has no load,
+because its short frames still awaited commit when the long frame was
+decided. With a gap before the long frame it passed, and after the header
+arbiter let two express grants pass a waiting preemptable header its loaded
+rounds were no longer late, because the receive MAC model sends express
+frames first and left no preemptable header waiting. The loaded rounds now
+start with preemptable frames on every port, and the test passes at seeds
+64, 7 and 2024 with all four loaded rounds late. ``start_align`` fails at cycle 51,605, in one of its early rounds.
 The preemptable side of port 3 runs dry 12 cycles after its first beat, at
 octet 112. A likely cause, not traced, is that the preemptable side starts at
 the gate opening a few cycles before the express side, whose class waits for
