@@ -90,9 +90,6 @@ module tb_commit;
     else pol_delay_q <= {pol_delay_q[POLICE_LAT-2:0], pol_valid_o};
   end
 
-  logic unused_pol;
-  assign unused_pol = ^pol_req_o;
-
   initial clk_i = 1'b0;
   always #1 clk_i = ~clk_i;
 
@@ -104,6 +101,8 @@ module tb_commit;
     logic [NUM_PORTS-1:0] mask;
     bj_cell_t             head;
     bit                   cut;
+    bit                   policed;
+    bit                   budgeted;
   } frame_t;
 
   frame_t frames[NUM_STREAMS][$];
@@ -173,6 +172,15 @@ module tb_commit;
   int express_over_preempt = 0;
   int preempt_grants = 0;
 
+  // Policing requests and the preemptable copy budget
+  localparam int PreemptCopyBudget = 16;
+  int police_checks = 0;
+  int police_early = 0;
+  int police_gate = 0;
+  int police_no_dest = 0;
+  int preempt_copies = 0;
+  int budget_closed = 0;
+
   function automatic logic [TTC_W-1:0] ttc_needed(bj_speed_e speed);
     // Wire time of 9,216 octets plus 128 ns
     case (speed)
@@ -207,6 +215,23 @@ module tb_commit;
     if (f.res.drop != DROP_NONE) return f.res.drop;
     if (f.res.dest == '0) return DROP_NO_DEST;
     return DROP_NONE;
+  endfunction
+
+  // Policing request of a frame, from its result and end record
+  function automatic bj_police_req_t police_expected(frame_t f);
+    bj_police_req_t want;
+    want.psfp        = f.res.psfp;
+    want.filter      = f.res.filter;
+    want.sgate       = f.res.sgate;
+    want.meter_en    = f.res.meter_en;
+    want.meter       = f.res.meter;
+    want.max_sdu     = f.res.max_sdu;
+    want.dei         = f.res.dei;
+    want.gate_closed = f.res.drop == DROP_STREAM_GATE;
+    want.early_drop  = f.fin.err != RXERR_NONE || f.res.drop == DROP_VLAN ||
+        f.res.drop == DROP_NO_DEST || (f.res.drop == DROP_NONE && f.res.dest == '0);
+    want.len         = f.fin.len;
+    return want;
   endfunction
 
   task automatic fail(string what);
@@ -244,10 +269,12 @@ module tb_commit;
       if (chance(60)) f.res.dest = NUM_PORTS'(1) << ($urandom % NUM_NET_PORTS);
       if (f.res.dest == '0) f.res.dest = NUM_PORTS'(2);
     end
-    f.issued = 1'b0;
-    f.mask   = '0;
-    f.cut    = 1'b0;
-    f.head   = bj_cell_t'($urandom);
+    f.issued   = 1'b0;
+    f.mask     = '0;
+    f.cut      = 1'b0;
+    f.policed  = 1'b0;
+    f.budgeted = 1'b0;
+    f.head     = bj_cell_t'($urandom);
     if (s % 2 == 0 && s / 2 < NUM_NET_PORTS) begin
       hdr_take_i[s/2] = 1'b1;
       hdr_head_i[s/2] = f.head;
@@ -266,6 +293,8 @@ module tb_commit;
     check(frames[s].size() != 0, "retire without a frame");
     f = frames[s].pop_front();
     retired[s]++;
+    check(f.policed, $sformatf("stream %0d tag %0h retired without a policing request", s,
+                               f.res.tag));
     check(retired[s] <= results_sent[s] && retired[s] <= ends_sent[s],
           "retire before result and end record");
     cause = expected_cause(f);
@@ -358,6 +387,10 @@ module tb_commit;
           "enqueue dest or edit differs");
     if (enq_ready_i) begin
       frames[s][k].issued = 1'b1;
+      if (frames[s][k].budgeted) begin
+        preempt_copies -= $countones(f.res.dest);
+        frames[s][k].budgeted = 1'b0;
+      end
       answer_mask = chance(p_refuse) ? '0 : (f.res.dest & NUM_PORTS'($urandom));
       frames[s][k].mask = answer_mask;
       answer_due = 1'b1;
@@ -402,13 +435,17 @@ module tb_commit;
   endtask
 
   // A frame is taken only when it is ready in its context, and an express
-  // context goes before every preemptable one, round-robin in each group
+  // context goes before every preemptable one, round-robin in each group.
+  // The taken frame is offered for policing in the same cycle.
   task automatic check_choice();
     int s;
     int p;
+    int index;
+    frame_t f;
     bit express_ready;
     bit preempt_ready;
     int want;
+    bj_police_req_t police_want;
     if (!pol_valid_o) return;
     s = int'(dut.grant_index);
     p = s / 2;
@@ -433,7 +470,7 @@ module tb_commit;
       q = ((s % 2 == 0 ? last_express : last_preempt) + k) % NUM_PORTS;
       t = 2 * q + s % 2;
       if (taken[t] < results_sent[t] && taken[t] < ends_sent[t] &&
-          (s % 2 == 0 || dut.preempt_open)) want = q;
+          (s % 2 == 0 || preempt_copies < PreemptCopyBudget)) want = q;
     end
     check(want == p, $sformatf("stream %0d taken, round-robin expects port %0d", s, want));
     if (s % 2 == 0) last_express = p;
@@ -441,7 +478,45 @@ module tb_commit;
       last_preempt = p;
       preempt_grants++;
     end
+
+    // Policing request of the oldest frame of the context not yet taken
+    index = taken[s] - retired[s];
+    check(index >= 0 && index < frames[s].size(),
+          $sformatf("policing request on stream %0d without a frame", s));
+    f = frames[s][index];
+    police_want = police_expected(f);
+    check(pol_req_o == police_want, $sformatf(
+          "policing request of stream %0d tag %0h is %h, expected %h (err %0d, drop %0d, dest %h)",
+          s, f.res.tag, pol_req_o, police_want, f.fin.err, f.res.drop, f.res.dest));
+    frames[s][index].policed = 1'b1;
+    police_checks++;
+    police_early += int'(police_want.early_drop);
+    police_gate += int'(police_want.gate_closed && !police_want.early_drop);
+    police_no_dest += int'(f.res.drop == DROP_NONE && f.res.dest == '0);
+
+    // Copies of a preemptable frame count against the budget until it leaves
+    if (s % 2 == 1) begin
+      preempt_copies += $countones(f.res.dest);
+      frames[s][index].budgeted = 1'b1;
+    end
     taken[s]++;
+  endtask
+
+  // The preemptable frames between the arbiter and the end of the frame
+  // register. An enqueued frame leaves at its handshake and a discarded one
+  // when its discard is pushed, one cycle before its retire pulse.
+  task automatic check_budget();
+    for (int s = 1; s < NUM_STREAMS; s += 2) begin
+      if (retire_o[s] && frames[s].size() != 0 && frames[s][0].budgeted) begin
+        preempt_copies -= $countones(frames[s][0].res.dest);
+        frames[s][0].budgeted = 1'b0;
+      end
+    end
+    check(preempt_copies >= 0, "preemptable copy count below zero");
+    check(dut.preempt_open == (preempt_copies < PreemptCopyBudget), $sformatf(
+          "preemptable budget open is %0d with %0d copies in flight", dut.preempt_open,
+          preempt_copies));
+    budget_closed += int'(preempt_copies >= PreemptCopyBudget);
   endtask
 
 
@@ -508,6 +583,7 @@ module tb_commit;
     cut_stat_due = 1'b0;
 
     // Frame taken in this cycle
+    check_budget();
     check_choice();
 
     // Claims refused as late, counted one cycle after the decision
@@ -821,9 +897,16 @@ module tb_commit;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       check(frames[s].size() == 0, $sformatf("stream %0d has frames left", s));
       check(retired[s] == headers[s], "retire count differs from headers");
+      check(taken[s] == headers[s], $sformatf("stream %0d: %0d of %0d frames policed", s, taken[s],
+                                              headers[s]));
       check(pending_o[s] == '0, "pending not zero at idle");
     end
     check(disc_expect.size() == 0, "discards missing");
+    check(preempt_copies == 0, "preemptable copies left at idle");
+    check(police_checks > 10000 && police_early > 1000 && police_gate > 100 &&
+          police_no_dest > 100 && budget_closed > 100, $sformatf(
+          "too few policing requests: %0d checked, %0d early drops (%0d with no destination), %0d gate drops, budget closed %0d times",
+          police_checks, police_early, police_no_dest, police_gate, budget_closed));
     check(!disc_valid_o && !enq_valid_o, "outputs busy at idle");
     check(enqueued > 1000 && refused > 100 && discarded > 1000, "too little traffic");
     check(learn_requests > 300, "too few learn requests");
@@ -844,6 +927,9 @@ module tb_commit;
              express_over_preempt, preempt_grants);
     $display("tb_commit: %0d cut through, %0d refused, %0d multi-port, %0d ending bad, %0d missed",
              cuts, cuts_refused, cuts_multi, cuts_bad_end, cut_misses);
+    $display(
+        "tb_commit: %0d policing requests (%0d early drops, %0d with no destination, %0d gate drops), budget closed %0d times",
+        police_checks, police_early, police_no_dest, police_gate, budget_closed);
     $display("tb_commit: %0d stored because of their filter or gate", psfp_held);
     $display("tb_commit: %0d enqueued, %0d refused, %0d discarded, %0d learn requests", enqueued,
              refused, discarded, learn_requests);
