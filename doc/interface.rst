@@ -720,6 +720,23 @@ L is the frame length as received, FCS included (64 to 9,216). The frames
 that stop at an earlier check do not charge the gate's octet count or the
 meter.
 
+Commit offers every frame to PSFP as a policing request (``pol_valid_o`` with
+``pol_req_o``, a ``bj_police_req_t``) in the cycle in which it takes the
+frame, so requests come in commit order, and cut-through frames are offered
+too. ``psfp``, ``filter``, ``sgate``, ``meter_en``, ``meter``, ``max_sdu`` and
+``dei`` are those of the forwarding result, also when ``psfp`` is 0, and
+``len`` is L from the end record. ``gate_closed`` is set when ``res.drop`` is
+``DROP_STREAM_GATE``. ``early_drop`` stands for the first two checks of the
+table and is set when any of these holds:
+
+* ``end.err`` is not ``RXERR_NONE``,
+* ``res.drop`` is ``DROP_VLAN`` or ``DROP_NO_DEST``,
+* ``res.drop`` is ``DROP_NONE`` and ``res.dest`` is zero.
+
+Any other drop cause leaves ``early_drop`` at 0, whatever ``res.dest`` holds.
+A frame dropped at a closed gate therefore reaches the gate check unless it
+also has a receive error.
+
 A frame that is discarded because L is above ``MAX_SDU`` sets ``BLOCKED`` of
 its filter when ``BLOCK_OVERSIZE`` is set (IEEE 802.1Q clause 8.6.5.3). While
 ``BLOCKED`` is set, every frame of the filter that reaches the ``MAX_SDU``
@@ -948,9 +965,12 @@ frames does not hold up express frames. Commit takes an express frame
 whenever one is ready (round-robin over the express contexts), and a
 preemptable frame only when no express frame is ready and the preemptable
 frames already taken but not yet enqueued or discarded have fewer than 16
-copies in all (counted over their destination ports). An express frame then
-waits at commit for at most 24 preemptable copies plus the express frames
-ahead of it. For example, with ports 4 to 7 sending preemptable broadcast of
+copies in all (counted over their destination ports). The count is
+registered, so a frame's copies count from the cycle after it is taken. They
+stop counting in the cycle after its enqueue handshake, whatever the answer,
+or in the cycle of its retire pulse for a frame discarded without an
+enqueue. An express frame then waits at commit for at most 24 preemptable
+copies plus the express frames ahead of it. For example, with ports 4 to 7 sending preemptable broadcast of
 64 octets at 10 Gb/s and ports 0 to 3 sending express unicast at 25 Gb/s,
 express frames must see no drop and leave at their full rate, while the
 preemptable contexts drop the frames that don't fit. The preemptable group has no guaranteed share, because any share
