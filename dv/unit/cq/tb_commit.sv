@@ -28,7 +28,12 @@ module tb_commit;
   bj_learn_req_t learn_o;
   logic pol_valid_o;
   bj_police_req_t pol_req_o;
+  logic pol_hold_i;
+  bj_drop_e answer_drop;
+  logic answer_yellow;
   logic [POLICE_LAT-1:0] pol_delay_q;
+  bj_drop_e [POLICE_LAT-1:0] drop_delay_q;
+  logic [POLICE_LAT-1:0] yellow_delay_q;
 
   // Cut-through inputs and claims
   logic [NUM_NET_PORTS-1:0] ct_enable_i;
@@ -75,19 +80,28 @@ module tb_commit;
       .disc_req_o      (disc_req_o),
       .pol_valid_o     (pol_valid_o),
       .pol_req_o       (pol_req_o),
-      .pol_hold_i      (1'b0),
+      .pol_hold_i      (pol_hold_i),
       .pol_valid_i     (pol_delay_q[POLICE_LAT-1]),
-      .pol_drop_i      (DROP_NONE),
-      .pol_yellow_i    (1'b0),
+      .pol_drop_i      (drop_delay_q[POLICE_LAT-1]),
+      .pol_yellow_i    (yellow_delay_q[POLICE_LAT-1]),
       .stat_o          (stat_o),
       .learn_valid_o   (learn_valid_o),
       .learn_o         (learn_o)
   );
 
-  // Policing stand-in: every frame passes after the policing latency
+  // Policing stand-in: the answer chosen by the model for every frame taken
+  // comes back after the policing latency. Answer fields are random in the
+  // cycles without a valid answer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) pol_delay_q <= '0;
-    else pol_delay_q <= {pol_delay_q[POLICE_LAT-2:0], pol_valid_o};
+    if (!rst_ni) begin
+      pol_delay_q    <= '0;
+      drop_delay_q   <= '0;
+      yellow_delay_q <= '0;
+    end else begin
+      pol_delay_q    <= {pol_delay_q[POLICE_LAT-2:0], pol_valid_o && !pol_hold_i};
+      drop_delay_q   <= {drop_delay_q[POLICE_LAT-2:0], answer_drop};
+      yellow_delay_q <= {yellow_delay_q[POLICE_LAT-2:0], answer_yellow};
+    end
   end
 
   initial clk_i = 1'b0;
@@ -102,6 +116,8 @@ module tb_commit;
     bj_cell_t             head;
     bit                   cut;
     bit                   policed;
+    bj_drop_e             verdict;
+    bit                   yellow;
     bit                   budgeted;
   } frame_t;
 
@@ -178,6 +194,12 @@ module tb_commit;
   int police_early = 0;
   int police_gate = 0;
   int police_no_dest = 0;
+  int police_drops = 0;
+  int police_yellow = 0;
+  int held_ready = 0;
+  int p_hold = 0;
+  int p_police_drop = 20;
+  int yellow_enqueued = 0;
   int preempt_copies = 0;
   int budget_closed = 0;
 
@@ -212,6 +234,7 @@ module tb_commit;
 
   function automatic bj_drop_e expected_cause(frame_t f);
     if (f.fin.err != RXERR_NONE) return DROP_RX_ERROR;
+    if (f.verdict != DROP_NONE) return f.verdict;
     if (f.res.drop != DROP_NONE) return f.res.drop;
     if (f.res.dest == '0) return DROP_NO_DEST;
     return DROP_NONE;
@@ -247,8 +270,13 @@ module tb_commit;
   task automatic new_frame(bj_stream_t s);
     frame_t   f;
     bj_drop_e drops[5] = '{DROP_VLAN, DROP_NO_DEST, DROP_STREAM_GATE, DROP_MAX_SDU, DROP_METER};
-    f.res = bj_fwd_res_t'({$urandom, $urandom, $urandom});
+    f.res = bj_fwd_res_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                           $urandom});
     f.fin = bj_end_t'({$urandom, $urandom, $urandom});
+    // Forwarding never sets cut, and reason has three values
+    f.res.cut = 1'b0;
+    f.res.reason = bj_reason_e'($urandom % 3);
+    if (chance(60)) f.res.dest = NUM_PORTS'(1) << ($urandom % NUM_PORTS);
     f.res.stream = s;
     f.res.tag = next_tag[s];
     f.fin.tag = next_tag[s];
@@ -273,6 +301,8 @@ module tb_commit;
     f.mask     = '0;
     f.cut      = 1'b0;
     f.policed  = 1'b0;
+    f.verdict  = DROP_NONE;
+    f.yellow   = 1'b0;
     f.budgeted = 1'b0;
     f.head     = bj_cell_t'($urandom);
     if (s % 2 == 0 && s / 2 < NUM_NET_PORTS) begin
@@ -366,6 +396,7 @@ module tb_commit;
       return;
     end
     f = frames[s][k];
+    check(f.policed, "frame offered for enqueue before it was policed");
     check(expected_cause(f) == DROP_NONE, "bad frame offered for enqueue");
     want = '0;
     want.head = f.fin.cell0;
@@ -382,11 +413,13 @@ module tb_commit;
     want.cut = 1'b0;
     want.ts_req = f.res.ts_req;
     want.ts_tag = f.res.ts_tag;
+    want.yellow = f.yellow;
     check(enq_req_o.desc == want, "enqueue descriptor differs");
     check(enq_req_o.dest == f.res.dest && enq_req_o.edit == f.res.edit,
           "enqueue dest or edit differs");
     if (enq_ready_i) begin
       frames[s][k].issued = 1'b1;
+      yellow_enqueued += int'(f.yellow);
       if (frames[s][k].budgeted) begin
         preempt_copies -= $countones(f.res.dest);
         frames[s][k].budgeted = 1'b0;
@@ -446,7 +479,19 @@ module tb_commit;
     bit preempt_ready;
     int want;
     bj_police_req_t police_want;
-    if (!pol_valid_o) return;
+    bj_drop_e verdict;
+    bit yellow;
+    bj_drop_e causes[3] = '{DROP_MAX_SDU, DROP_STREAM_GATE, DROP_METER};
+    // An offer while PSFP holds is not a take
+    if (pol_hold_i) begin
+      for (int t = 0; t < NUM_STREAMS; t++) begin
+        if (taken[t] < results_sent[t] && taken[t] < ends_sent[t]) begin
+          held_ready++;
+          break;
+        end
+      end
+    end
+    if (!pol_valid_o || pol_hold_i) return;
     s = int'(dut.grant_index);
     p = s / 2;
     check(s < NUM_STREAMS && taken[s] < results_sent[s] && taken[s] < ends_sent[s],
@@ -493,6 +538,21 @@ module tb_commit;
     police_early += int'(police_want.early_drop);
     police_gate += int'(police_want.gate_closed && !police_want.early_drop);
     police_no_dest += int'(f.res.drop == DROP_NONE && f.res.dest == '0);
+
+    // Answer of the stand-in. Frames without a filter and frames already lost
+    // pass, and a cut-through frame can only fail its maximum SDU.
+    verdict = DROP_NONE;
+    yellow  = 1'b0;
+    if (police_want.psfp && !police_want.early_drop) begin
+      if (chance(p_police_drop)) verdict = f.cut ? DROP_MAX_SDU : causes[$urandom%3];
+      else if (police_want.meter_en && chance(30)) yellow = 1'b1;
+    end
+    frames[s][index].verdict = verdict;
+    frames[s][index].yellow = yellow;
+    answer_drop = verdict;
+    answer_yellow = yellow;
+    police_drops += int'(verdict != DROP_NONE);
+    police_yellow += int'(yellow);
 
     // Copies of a preemptable frame count against the budget until it leaves
     if (s % 2 == 1) begin
@@ -581,6 +641,12 @@ module tb_commit;
     res_lag1 = -1;
     cut_stat_now = cut_stat_due;
     cut_stat_due = 1'b0;
+
+    // PSFP hold and idle answer fields, settled before the frame choice
+    pol_hold_i = chance(p_hold);
+    answer_drop = bj_drop_e'($urandom % 12);
+    answer_yellow = chance(50);
+    #0.1;
 
     // Frame taken in this cycle
     check_budget();
@@ -761,6 +827,9 @@ module tb_commit;
     void'($urandom(seed));
     res_valid_i = 1'b0;
     res_i = '0;
+    pol_hold_i = 1'b0;
+    answer_drop = DROP_NONE;
+    answer_yellow = 1'b0;
     end_valid_i = '0;
     end_i = '0;
     enq_ready_i = 1'b0;
@@ -858,6 +927,7 @@ module tb_commit;
         end
       endcase
       p_refuse = phase == 2 ? 80 : 25;
+      p_hold = phase == 7 ? 20 : phase < 8 ? 3 : 0;
 
       // Cut-through from phase 4 on, with sparse preemptable classes and
       // mixed speeds
@@ -886,6 +956,7 @@ module tb_commit;
 
     // Drain
     generate_frames = 1'b0;
+    p_hold = 0;
     p_result = 100;
     p_end = 100;
     p_enq_ready = 100;
@@ -903,6 +974,10 @@ module tb_commit;
     end
     check(disc_expect.size() == 0, "discards missing");
     check(preempt_copies == 0, "preemptable copies left at idle");
+    check(police_drops > 500 && police_yellow > 100 && yellow_enqueued > 50 && held_ready > 100,
+          $sformatf(
+          "too few policing answers: %0d drops, %0d yellow (%0d enqueued), held %0d times with a frame ready",
+          police_drops, police_yellow, yellow_enqueued, held_ready));
     check(police_checks > 10000 && police_early > 1000 && police_gate > 100 &&
           police_no_dest > 100 && budget_closed > 100, $sformatf(
           "too few policing requests: %0d checked, %0d early drops (%0d with no destination), %0d gate drops, budget closed %0d times",
@@ -930,6 +1005,8 @@ module tb_commit;
     $display(
         "tb_commit: %0d policing requests (%0d early drops, %0d with no destination, %0d gate drops), budget closed %0d times",
         police_checks, police_early, police_no_dest, police_gate, budget_closed);
+    $display("tb_commit: %0d policing drops, %0d yellow (%0d enqueued), held %0d times with a frame ready",
+             police_drops, police_yellow, yellow_enqueued, held_ready);
     $display("tb_commit: %0d stored because of their filter or gate", psfp_held);
     $display("tb_commit: %0d enqueued, %0d refused, %0d discarded, %0d learn requests", enqueued,
              refused, discarded, learn_requests);
