@@ -28,7 +28,12 @@ module tb_commit;
   bj_learn_req_t learn_o;
   logic pol_valid_o;
   bj_police_req_t pol_req_o;
+  logic pol_hold_i;
+  bj_drop_e answer_drop;
+  logic answer_yellow;
   logic [POLICE_LAT-1:0] pol_delay_q;
+  bj_drop_e [POLICE_LAT-1:0] drop_delay_q;
+  logic [POLICE_LAT-1:0] yellow_delay_q;
 
   // Cut-through inputs and claims
   logic [NUM_NET_PORTS-1:0] ct_enable_i;
@@ -75,23 +80,29 @@ module tb_commit;
       .disc_req_o      (disc_req_o),
       .pol_valid_o     (pol_valid_o),
       .pol_req_o       (pol_req_o),
-      .pol_hold_i      (1'b0),
+      .pol_hold_i      (pol_hold_i),
       .pol_valid_i     (pol_delay_q[POLICE_LAT-1]),
-      .pol_drop_i      (DROP_NONE),
-      .pol_yellow_i    (1'b0),
+      .pol_drop_i      (drop_delay_q[POLICE_LAT-1]),
+      .pol_yellow_i    (yellow_delay_q[POLICE_LAT-1]),
       .stat_o          (stat_o),
       .learn_valid_o   (learn_valid_o),
       .learn_o         (learn_o)
   );
 
-  // Policing stand-in: every frame passes after the policing latency
+  // Policing stand-in: the answer chosen by the model for every frame taken
+  // comes back after the policing latency. Answer fields are random in the
+  // cycles without a valid answer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) pol_delay_q <= '0;
-    else pol_delay_q <= {pol_delay_q[POLICE_LAT-2:0], pol_valid_o};
+    if (!rst_ni) begin
+      pol_delay_q    <= '0;
+      drop_delay_q   <= '0;
+      yellow_delay_q <= '0;
+    end else begin
+      pol_delay_q    <= {pol_delay_q[POLICE_LAT-2:0], pol_valid_o && !pol_hold_i};
+      drop_delay_q   <= {drop_delay_q[POLICE_LAT-2:0], answer_drop};
+      yellow_delay_q <= {yellow_delay_q[POLICE_LAT-2:0], answer_yellow};
+    end
   end
-
-  logic unused_pol;
-  assign unused_pol = ^pol_req_o;
 
   initial clk_i = 1'b0;
   always #1 clk_i = ~clk_i;
@@ -104,6 +115,10 @@ module tb_commit;
     logic [NUM_PORTS-1:0] mask;
     bj_cell_t             head;
     bit                   cut;
+    bit                   policed;
+    bj_drop_e             verdict;
+    bit                   yellow;
+    bit                   budgeted;
   } frame_t;
 
   frame_t frames[NUM_STREAMS][$];
@@ -173,6 +188,21 @@ module tb_commit;
   int express_over_preempt = 0;
   int preempt_grants = 0;
 
+  // Policing requests and the preemptable copy budget
+  localparam int PreemptCopyBudget = 16;
+  int police_checks = 0;
+  int police_early = 0;
+  int police_gate = 0;
+  int police_no_dest = 0;
+  int police_drops = 0;
+  int police_yellow = 0;
+  int held_ready = 0;
+  int p_hold = 0;
+  int p_police_drop = 20;
+  int yellow_enqueued = 0;
+  int preempt_copies = 0;
+  int budget_closed = 0;
+
   function automatic logic [TTC_W-1:0] ttc_needed(bj_speed_e speed);
     // Wire time of 9,216 octets plus 128 ns
     case (speed)
@@ -204,9 +234,27 @@ module tb_commit;
 
   function automatic bj_drop_e expected_cause(frame_t f);
     if (f.fin.err != RXERR_NONE) return DROP_RX_ERROR;
+    if (f.verdict != DROP_NONE) return f.verdict;
     if (f.res.drop != DROP_NONE) return f.res.drop;
     if (f.res.dest == '0) return DROP_NO_DEST;
     return DROP_NONE;
+  endfunction
+
+  // Policing request of a frame, from its result and end record
+  function automatic bj_police_req_t police_expected(frame_t f);
+    bj_police_req_t want;
+    want.psfp        = f.res.psfp;
+    want.filter      = f.res.filter;
+    want.sgate       = f.res.sgate;
+    want.meter_en    = f.res.meter_en;
+    want.meter       = f.res.meter;
+    want.max_sdu     = f.res.max_sdu;
+    want.dei         = f.res.dei;
+    want.gate_closed = f.res.drop == DROP_STREAM_GATE;
+    want.early_drop  = f.fin.err != RXERR_NONE || f.res.drop == DROP_VLAN ||
+        f.res.drop == DROP_NO_DEST || (f.res.drop == DROP_NONE && f.res.dest == '0);
+    want.len         = f.fin.len;
+    return want;
   endfunction
 
   task automatic fail(string what);
@@ -222,8 +270,13 @@ module tb_commit;
   task automatic new_frame(bj_stream_t s);
     frame_t   f;
     bj_drop_e drops[5] = '{DROP_VLAN, DROP_NO_DEST, DROP_STREAM_GATE, DROP_MAX_SDU, DROP_METER};
-    f.res = bj_fwd_res_t'({$urandom, $urandom, $urandom});
+    f.res = bj_fwd_res_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                           $urandom});
     f.fin = bj_end_t'({$urandom, $urandom, $urandom});
+    // Forwarding never sets cut, and reason has three values
+    f.res.cut = 1'b0;
+    f.res.reason = bj_reason_e'($urandom % 3);
+    if (chance(60)) f.res.dest = NUM_PORTS'(1) << ($urandom % NUM_PORTS);
     f.res.stream = s;
     f.res.tag = next_tag[s];
     f.fin.tag = next_tag[s];
@@ -244,10 +297,14 @@ module tb_commit;
       if (chance(60)) f.res.dest = NUM_PORTS'(1) << ($urandom % NUM_NET_PORTS);
       if (f.res.dest == '0) f.res.dest = NUM_PORTS'(2);
     end
-    f.issued = 1'b0;
-    f.mask   = '0;
-    f.cut    = 1'b0;
-    f.head   = bj_cell_t'($urandom);
+    f.issued   = 1'b0;
+    f.mask     = '0;
+    f.cut      = 1'b0;
+    f.policed  = 1'b0;
+    f.verdict  = DROP_NONE;
+    f.yellow   = 1'b0;
+    f.budgeted = 1'b0;
+    f.head     = bj_cell_t'($urandom);
     if (s % 2 == 0 && s / 2 < NUM_NET_PORTS) begin
       hdr_take_i[s/2] = 1'b1;
       hdr_head_i[s/2] = f.head;
@@ -266,6 +323,8 @@ module tb_commit;
     check(frames[s].size() != 0, "retire without a frame");
     f = frames[s].pop_front();
     retired[s]++;
+    check(f.policed, $sformatf("stream %0d tag %0h retired without a policing request", s,
+                               f.res.tag));
     check(retired[s] <= results_sent[s] && retired[s] <= ends_sent[s],
           "retire before result and end record");
     cause = expected_cause(f);
@@ -337,6 +396,7 @@ module tb_commit;
       return;
     end
     f = frames[s][k];
+    check(f.policed, "frame offered for enqueue before it was policed");
     check(expected_cause(f) == DROP_NONE, "bad frame offered for enqueue");
     want = '0;
     want.head = f.fin.cell0;
@@ -353,11 +413,17 @@ module tb_commit;
     want.cut = 1'b0;
     want.ts_req = f.res.ts_req;
     want.ts_tag = f.res.ts_tag;
+    want.yellow = f.yellow;
     check(enq_req_o.desc == want, "enqueue descriptor differs");
     check(enq_req_o.dest == f.res.dest && enq_req_o.edit == f.res.edit,
           "enqueue dest or edit differs");
     if (enq_ready_i) begin
       frames[s][k].issued = 1'b1;
+      yellow_enqueued += int'(f.yellow);
+      if (frames[s][k].budgeted) begin
+        preempt_copies -= $countones(f.res.dest);
+        frames[s][k].budgeted = 1'b0;
+      end
       answer_mask = chance(p_refuse) ? '0 : (f.res.dest & NUM_PORTS'($urandom));
       frames[s][k].mask = answer_mask;
       answer_due = 1'b1;
@@ -402,14 +468,30 @@ module tb_commit;
   endtask
 
   // A frame is taken only when it is ready in its context, and an express
-  // context goes before every preemptable one, round-robin in each group
+  // context goes before every preemptable one, round-robin in each group.
+  // The taken frame is offered for policing in the same cycle.
   task automatic check_choice();
     int s;
     int p;
+    int index;
+    frame_t f;
     bit express_ready;
     bit preempt_ready;
     int want;
-    if (!pol_valid_o) return;
+    bj_police_req_t police_want;
+    bj_drop_e verdict;
+    bit yellow;
+    bj_drop_e causes[3] = '{DROP_MAX_SDU, DROP_STREAM_GATE, DROP_METER};
+    // An offer while PSFP holds is not a take
+    if (pol_hold_i) begin
+      for (int t = 0; t < NUM_STREAMS; t++) begin
+        if (taken[t] < results_sent[t] && taken[t] < ends_sent[t]) begin
+          held_ready++;
+          break;
+        end
+      end
+    end
+    if (!pol_valid_o || pol_hold_i) return;
     s = int'(dut.grant_index);
     p = s / 2;
     check(s < NUM_STREAMS && taken[s] < results_sent[s] && taken[s] < ends_sent[s],
@@ -433,7 +515,7 @@ module tb_commit;
       q = ((s % 2 == 0 ? last_express : last_preempt) + k) % NUM_PORTS;
       t = 2 * q + s % 2;
       if (taken[t] < results_sent[t] && taken[t] < ends_sent[t] &&
-          (s % 2 == 0 || dut.preempt_open)) want = q;
+          (s % 2 == 0 || preempt_copies < PreemptCopyBudget)) want = q;
     end
     check(want == p, $sformatf("stream %0d taken, round-robin expects port %0d", s, want));
     if (s % 2 == 0) last_express = p;
@@ -441,7 +523,60 @@ module tb_commit;
       last_preempt = p;
       preempt_grants++;
     end
+
+    // Policing request of the oldest frame of the context not yet taken
+    index = taken[s] - retired[s];
+    check(index >= 0 && index < frames[s].size(),
+          $sformatf("policing request on stream %0d without a frame", s));
+    f = frames[s][index];
+    police_want = police_expected(f);
+    check(pol_req_o == police_want, $sformatf(
+          "policing request of stream %0d tag %0h is %h, expected %h (err %0d, drop %0d, dest %h)",
+          s, f.res.tag, pol_req_o, police_want, f.fin.err, f.res.drop, f.res.dest));
+    frames[s][index].policed = 1'b1;
+    police_checks++;
+    police_early += int'(police_want.early_drop);
+    police_gate += int'(police_want.gate_closed && !police_want.early_drop);
+    police_no_dest += int'(f.res.drop == DROP_NONE && f.res.dest == '0);
+
+    // Answer of the stand-in. Frames without a filter and frames already lost
+    // pass, and a cut-through frame can only fail its maximum SDU.
+    verdict = DROP_NONE;
+    yellow  = 1'b0;
+    if (police_want.psfp && !police_want.early_drop) begin
+      if (chance(p_police_drop)) verdict = f.cut ? DROP_MAX_SDU : causes[$urandom%3];
+      else if (police_want.meter_en && chance(30)) yellow = 1'b1;
+    end
+    frames[s][index].verdict = verdict;
+    frames[s][index].yellow = yellow;
+    answer_drop = verdict;
+    answer_yellow = yellow;
+    police_drops += int'(verdict != DROP_NONE);
+    police_yellow += int'(yellow);
+
+    // Copies of a preemptable frame count against the budget until it leaves
+    if (s % 2 == 1) begin
+      preempt_copies += $countones(f.res.dest);
+      frames[s][index].budgeted = 1'b1;
+    end
     taken[s]++;
+  endtask
+
+  // The preemptable frames between the arbiter and the end of the frame
+  // register. An enqueued frame leaves at its handshake and a discarded one
+  // when its discard is pushed, one cycle before its retire pulse.
+  task automatic check_budget();
+    for (int s = 1; s < NUM_STREAMS; s += 2) begin
+      if (retire_o[s] && frames[s].size() != 0 && frames[s][0].budgeted) begin
+        preempt_copies -= $countones(frames[s][0].res.dest);
+        frames[s][0].budgeted = 1'b0;
+      end
+    end
+    check(preempt_copies >= 0, "preemptable copy count below zero");
+    check(dut.preempt_open == (preempt_copies < PreemptCopyBudget), $sformatf(
+          "preemptable budget open is %0d with %0d copies in flight", dut.preempt_open,
+          preempt_copies));
+    budget_closed += int'(preempt_copies >= PreemptCopyBudget);
   endtask
 
 
@@ -507,7 +642,14 @@ module tb_commit;
     cut_stat_now = cut_stat_due;
     cut_stat_due = 1'b0;
 
+    // PSFP hold and idle answer fields, settled before the frame choice
+    pol_hold_i = chance(p_hold);
+    answer_drop = bj_drop_e'($urandom % 12);
+    answer_yellow = chance(50);
+    #0.1;
+
     // Frame taken in this cycle
+    check_budget();
     check_choice();
 
     // Claims refused as late, counted one cycle after the decision
@@ -685,6 +827,9 @@ module tb_commit;
     void'($urandom(seed));
     res_valid_i = 1'b0;
     res_i = '0;
+    pol_hold_i = 1'b0;
+    answer_drop = DROP_NONE;
+    answer_yellow = 1'b0;
     end_valid_i = '0;
     end_i = '0;
     enq_ready_i = 1'b0;
@@ -782,6 +927,7 @@ module tb_commit;
         end
       endcase
       p_refuse = phase == 2 ? 80 : 25;
+      p_hold = phase == 7 ? 20 : phase < 8 ? 3 : 0;
 
       // Cut-through from phase 4 on, with sparse preemptable classes and
       // mixed speeds
@@ -810,6 +956,7 @@ module tb_commit;
 
     // Drain
     generate_frames = 1'b0;
+    p_hold = 0;
     p_result = 100;
     p_end = 100;
     p_enq_ready = 100;
@@ -821,9 +968,20 @@ module tb_commit;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       check(frames[s].size() == 0, $sformatf("stream %0d has frames left", s));
       check(retired[s] == headers[s], "retire count differs from headers");
+      check(taken[s] == headers[s], $sformatf("stream %0d: %0d of %0d frames policed", s, taken[s],
+                                              headers[s]));
       check(pending_o[s] == '0, "pending not zero at idle");
     end
     check(disc_expect.size() == 0, "discards missing");
+    check(preempt_copies == 0, "preemptable copies left at idle");
+    check(police_drops > 500 && police_yellow > 100 && yellow_enqueued > 50 && held_ready > 100,
+          $sformatf(
+          "too few policing answers: %0d drops, %0d yellow (%0d enqueued), held %0d times with a frame ready",
+          police_drops, police_yellow, yellow_enqueued, held_ready));
+    check(police_checks > 10000 && police_early > 1000 && police_gate > 100 &&
+          police_no_dest > 100 && budget_closed > 100, $sformatf(
+          "too few policing requests: %0d checked, %0d early drops (%0d with no destination), %0d gate drops, budget closed %0d times",
+          police_checks, police_early, police_no_dest, police_gate, budget_closed));
     check(!disc_valid_o && !enq_valid_o, "outputs busy at idle");
     check(enqueued > 1000 && refused > 100 && discarded > 1000, "too little traffic");
     check(learn_requests > 300, "too few learn requests");
@@ -844,6 +1002,11 @@ module tb_commit;
              express_over_preempt, preempt_grants);
     $display("tb_commit: %0d cut through, %0d refused, %0d multi-port, %0d ending bad, %0d missed",
              cuts, cuts_refused, cuts_multi, cuts_bad_end, cut_misses);
+    $display(
+        "tb_commit: %0d policing requests (%0d early drops, %0d with no destination, %0d gate drops), budget closed %0d times",
+        police_checks, police_early, police_no_dest, police_gate, budget_closed);
+    $display("tb_commit: %0d policing drops, %0d yellow (%0d enqueued), held %0d times with a frame ready",
+             police_drops, police_yellow, yellow_enqueued, held_ready);
     $display("tb_commit: %0d stored because of their filter or gate", psfp_held);
     $display("tb_commit: %0d enqueued, %0d refused, %0d discarded, %0d learn requests", enqueued,
              refused, discarded, learn_requests);
