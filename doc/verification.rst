@@ -1107,17 +1107,23 @@ The commit rework added two rows in its head queues (M128, M129), and M121
 was redrawn on the pending count of the reworked contexts. ``tb_commit``
 kills M128. M129 makes a context that is being refilled show the OR of its
 stale head flops and the RAM head, which corrupts only the policing request
-and the copy count of the preemptable budget. ``tb_commit`` does not compare
-the policing request with its model, so M129 survives it and is waived until
-that check exists.
+and the copy count of the preemptable budget. ``tb_commit`` now checks every
+policing request field by field in the cycle its frame is taken, and the
+preemptable copy count in every cycle, against its model, and it kills M129
+with a wrong policing request. Its policing stand-in answers with drops,
+yellow and holds chosen by the model, and every forwarding-result field is
+random, where the old stimulus left ``psfp`` at 0 and sent nearly every frame
+to port 0. The run fails unless it sees more than 10,000 requests and a
+minimum of every answer kind. Three rows aimed at the policing request and
+hold with ``draw.sh`` are killed too: M133 by the ``SlotMatchesContext``
+assertion, M134 and M135 by a wrong policing request.
 
 M103 (the filter table written early against the wildcard flags) is now
 killed by a directed case of ``tb_psfp`` that clears a block with a filter
 write while frames of that filter arrive every cycle. M66 is killed by a
 case of ``tb_tx_ct`` whose sink takes a beat every cycle, so stream beats
 meet window reads in flight, and M83 by the read-bound case that
-``tb_tx_port_net`` now runs every time. Three waivers remain (M58, M91 and
-M129), one more than the requirements allow.
+``tb_tx_port_net`` now runs every time.
 
 Proofs
 ------
