@@ -347,7 +347,11 @@ It checks every enqueue request, discard, retire pulse, statistic and pending
 count against its own model. It also models which context may be taken in
 each cycle (express first, round-robin in each group), and drives progress
 records around 48 beats so that cut-through frames are refused as late, or
-cut at exactly 48 beats, and checks ``ct_late_o``. ``tb_queue_manager`` runs unicast and multicast
+cut at exactly 48 beats, and checks ``ct_late_o``. Every policing request is
+compared field by field with the model in the cycle its frame is taken, the
+preemptable copy count in every cycle, and the testbench's policing answers
+(drops, yellow, holds) must come back as discard causes, yellow descriptors
+and frames held at the head. ``tb_queue_manager`` runs unicast and multicast
 traffic with random pops against tight thresholds, fills the pool with
 unicast frames at one per cycle, sends multicast into the nearly empty pool,
 and drains. It checks accept masks, tail drops, FIFO order and the contents
