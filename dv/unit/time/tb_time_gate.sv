@@ -549,6 +549,7 @@ module tb_time_gate #(
               if (t < 0) continue;
               ttc_checks++;
               if (longint'(port_gate[l].ttc[c]) != t) begin
+                m.dump(now);
                 $fatal(1, "cycle %0d time %0d: port %0d class %0d ttc %0d, expected %0d", cycle,
                        now, l, c, port_gate[l].ttc[c], t);
               end
@@ -872,8 +873,11 @@ module tb_time_gate #(
       $fatal(1, "run did not reach every case");
     counter_check = 1'b0;
 
-    gate_run();
-    if (DENSE_ONLY || $test$plusargs("dense")) dense_run();
+    if (!$test$plusargs("edge_only")) begin
+      gate_run();
+      if (DENSE_ONLY || $test$plusargs("dense")) dense_run();
+    end
+    if (DENSE_ONLY) edge_run();
 
     if (DENSE_ONLY) $display("PASS tb_gate_dense: %0d checks", checks);
     else if ($test$plusargs("dense")) $display("PASS tb_time_gate_dense: %0d checks", checks);
@@ -1283,5 +1287,204 @@ module tb_time_gate #(
     if (change_done_seen - swaps_before != swaps)
       $fatal(1, "%0d change events for %0d swaps", change_done_seen - swaps_before, swaps);
     if (step_applied != 4) $fatal(1, "%0d steps applied in all", step_applied);
+  endtask
+
+  // Change times on and next to an entry start
+  int edge_shift[NumLists];
+  longint edge_ccts[$];
+  int edge_exact = 0;
+  int edge_main_same = 0;
+  int edge_adv_same = 0;
+
+  // Entries of 125 ns, entry hold_at moved by shift ns and the cycle cut by
+  // the cycle time; a port holds at hold_at and releases at 0 and after it
+  function automatic Sched edge_list(int l, int len, int hold_at, int shift, longint ct,
+                                     longint ha);
+    int port_st[8] = '{8'hC3, 8'h0F, 8'hF0, 8'h3C, 8'h5A, 8'hA5, 8'h69, 8'h96};
+    int stream_st[8] = '{5'h01, 5'h1A, 5'h0C, 5'h17, 5'h05, 5'h1E, 5'h08, 5'h13};
+    Sched s = new;
+    bit port = l < NUM_NET_PORTS;
+    s.len = len;
+    s.op  = new[len];
+    s.st  = new[len];
+    s.iv  = new[len];
+    for (int i = 0; i < len; i++) begin
+      s.iv[i] = 125;
+      if (i == hold_at - 1) s.iv[i] += longint'(shift);
+      if (i == hold_at) s.iv[i] -= longint'(shift);
+      s.st[i] = port ? port_st[i%8] : stream_st[i%8];
+      s.op[i] = !port ? OpSet : i == hold_at ? OpHold : i == 0 || i == hold_at + 1 ? OpRelease :
+          OpSet;
+    end
+    s.ct  = ct;
+    s.ext = 0;
+    s.ha  = port ? ha : 0;
+    return s;
+  endfunction
+
+  // Clock in which a time after now falls due, counted from now
+  function automatic longint due_clock(longint t, longint exact_now);
+    longint gap = t * 65536 - exact_now;
+    return gap <= 0 ? 0 : (gap + IncFrac - 1) / IncFrac;
+  endfunction
+
+  // Loads s on list l with its change time offset ns after the start of the
+  // running list's hold entry, in a cycle where that start is phase mod 25 ns.
+  // A rolled change has its base 1,000 cycles in the past.
+  task automatic edge_swap(int l, int hold_at, longint offset, bit rolled, int phase, Sched s);
+    ListModel m = models[l];
+    Sched old = m.segs[m.segs.size()-1];
+    longint entry_off = 0;
+    longint earliest;
+    longint entry_start;
+    longint cct;
+    longint got;
+    longint t_req;
+    longint exact_now;
+    for (int i = 0; i < hold_at; i++) entry_off += old.iv[i];
+    earliest = lin_of(time_out) + Lead + s.ha + 64'd3000;
+    entry_start = old.cct + entry_off +
+        (earliest - offset - entry_off - old.cct + old.ct - 1) / old.ct * old.ct;
+    while (entry_start % 25 != longint'(phase)) entry_start += old.ct;
+    cct = entry_start + offset;
+    s.base = rolled ? cct - 64'd1000 * s.ct : cct;
+    load_list(l, s);
+
+    // The engine samples the time within 700 ns of the request
+    if (rolled) begin
+      do @(negedge clk); while (lin_of(time_out) + Lead + s.ha <= cct - s.ct);
+    end
+    if (lin_of(time_out) + Lead + s.ha + 64'd700 > cct)
+      $fatal(1, "list %0d: request too late for a change at %0d", l, cct);
+
+    exact_now = exact_of(time_out);
+    if (offset == 0) edge_exact++;
+    if (due_clock(cct, exact_now) == due_clock(entry_start, exact_now)) edge_main_same++;
+    if (l < NUM_NET_PORTS && due_clock(cct - s.ha, exact_now) ==
+        due_clock(entry_start - old.ha, exact_now))
+      edge_adv_same++;
+    request_change(l, t_req);
+    expect_change(l, s, cct, t_req);
+    read_change_time(l, got);
+    if (got != cct) $fatal(1, "list %0d change time %0d, expected %0d", l, got, cct);
+    edge_ccts.push_back(cct);
+  endtask
+
+  task automatic edge_step(bit neg, longint ns, int lists[16]);
+    longint exact_now;
+    longint latest = 0;
+    arm_step(neg, 0, ns);
+    while (step_pending) @(negedge clk);
+    exact_now = exact_of(time_out);
+    foreach (lists[k]) begin
+      int l = lists[k];
+      longint restart = step_n[l];
+      longint entry_start = restart + longint'(edge_shift[l]);
+      if (edge_shift[l] == 0) edge_exact++;
+      if (due_clock(restart, exact_now) == due_clock(entry_start, exact_now)) edge_main_same++;
+      if (restart > latest) latest = restart;
+    end
+    run_until(latest + 64'd10_000);
+  endtask
+
+  // Every port and eight stream gates swap twice with change times on, just
+  // before and just after the start of a hold entry, and then two steps
+  // restart them on or next to it. The second swap also cuts the last entry
+  // of the old list by 1 or 2 ns by the cycle time.
+  task automatic edge_run();
+    int lists[16] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 24, 25, 40, 41, 56, 71};
+    longint port_first[8] = '{0, 0, -1, -3, 1, 3, -4, 30};
+    longint port_second[8] = '{0, 0, -1, 60, 1, -3, 122, -30};
+    longint stream_first[8] = '{0, 0, -1, -3, 1, 3, -4, 2};
+    longint stream_second[8] = '{0, 0, -1, 60, 1, -3, 122, -2};
+    int second_phase[8] = '{0, 0, 0, 0, 1, 0, 0, 0};
+    int step_shift[8] = '{0, 0, 1, 3, -1, -3, 4, 2};
+    longint base;
+    longint t_req;
+    longint latest;
+    int swaps_before;
+    int steps_before;
+    int changes;
+
+    gate_check = 1'b0;
+    for (int l = 0; l < NumLists; l++) begin
+      models[l] = new(l < NUM_NET_PORTS);
+      regen_due[l] = 1'b0;
+    end
+    edge_ccts.delete();
+
+    // Fresh start at 4,000 s, so every clock falls on 0, 3, 6 ... 21 mod 25 ns
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(negedge clk);
+    ctl.set = 1'b1;
+    ctl.set_value = '{sec: 48'd4000, ns: 32'd0, frac: 16'd0};
+    @(negedge clk);
+    ctl.set = 1'b0;
+    repeat (100) @(negedge clk);
+    reg_write(32'h2400, int'(Lead));
+    for (int l = 0; l < NumLists; l++) regen_due[l] = 1'b1;
+    horizon = lin_of(time_out) + 64'd800_000;
+    prev_valid = 1'b0;
+    gate_check = 1'b1;
+    swaps_before = change_done_seen;
+    steps_before = step_applied;
+
+    // Hold entry at 250 ns of a 500 ns cycle on every list
+    base = (lin_of(time_out) / 1000 + 60) * 1000;
+    foreach (lists[k]) begin
+      Sched s = edge_list(lists[k], 4, 2, 0, 500, 50);
+      s.base = base;
+      load_list(lists[k], s);
+      request_change(lists[k], t_req);
+      expect_change(lists[k], s, base, t_req);
+    end
+    run_until(base + 64'd5000);
+
+    // First swap, to lists whose last entry holds and is cut by 1 or 2 ns
+    foreach (lists[k]) begin
+      int l = lists[k];
+      int c = k % 8;
+      bit port = l < NUM_NET_PORTS;
+      Sched s;
+      if (c == 1) s = edge_list(l, 8, 7, 0, 998, 50);
+      else s = edge_list(l, 4, 3, 0, c == 0 || c % 2 == 1 ? 499 : 498, l == 7 ? 80 : 50);
+      edge_swap(l, 2, port ? port_first[c] : stream_first[c], c == 1, 0, s);
+    end
+    latest = 0;
+    foreach (lists[k]) if (models[lists[k]].pend_to > latest) latest = models[lists[k]].pend_to;
+    run_until(latest + 64'd5000);
+
+    // Second swap, to lists that the steps restart next to their hold entry
+    foreach (lists[k]) begin
+      int l = lists[k];
+      int c = k % 8;
+      bit port = l < NUM_NET_PORTS;
+      Sched s;
+      if (c == 1) s = edge_list(l, 8, 2, 0, 1000, 50);
+      else s = edge_list(l, 4, 2, step_shift[c], 500, 50);
+      edge_swap(l, c == 1 ? 7 : 3, port ? port_second[c] : stream_second[c], c == 1,
+                second_phase[c], s);
+      edge_shift[l] = c == 1 ? 0 : step_shift[c];
+    end
+    latest = 0;
+    foreach (lists[k]) if (models[lists[k]].pend_to > latest) latest = models[lists[k]].pend_to;
+    run_until(latest + 64'd5000);
+
+    // Steps of 750 mod 1,000 ns move each hold entry onto its list's restart
+    edge_step(1'b0, 64'd1_234_750, lists);
+    edge_step(1'b1, 64'd777_250, lists);
+    gate_check = 1'b0;
+
+    // One event for the first start, then one for each clock with a swap
+    changes = edge_ccts.unique().size() + 1;
+    $display("edge run: %0d swaps, %0d steps, %0d changes on an entry start, %0d in its clock, %0d in its look-ahead clock",
+             change_done_seen - swaps_before, step_applied - steps_before, edge_exact,
+             edge_main_same, edge_adv_same);
+    if (change_done_seen - swaps_before != changes)
+      $fatal(1, "%0d change events for %0d swaps", change_done_seen - swaps_before, changes);
+    if (step_applied - steps_before != 2) $fatal(1, "edge run steps not applied");
   endtask
 endmodule
