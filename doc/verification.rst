@@ -954,7 +954,35 @@ The gate engine's rows (M13, M41, M42, M44 to M46 and M90 to M93) were
 rerun with ``dv/mutants/run.sh gate time`` after the list parameters moved
 into shared RAMs, with their lines pointed at the new code. M92 and M91 now
 run ``tb_gate_dense``, the testbench's dense case on its own, which kills
-M92. M91 survives it as well as ``tb_time_gate`` and stays waived.
+M92.
+
+M91 makes the calculator ignore a pending change time when it decides whether
+the running entry has a next one, so the walker fetches an entry that starts
+at or after the change. The swap wins when both fall due in the same clock,
+and the fetched entry is then treated as passed over. A passed-over
+Set-And-Hold entry of the advance walker still raises hold, which the
+interface forbids for an entry that starts at or after the CCT less the new
+hold advance. We therefore ended ``tb_gate_dense`` with an edge run. After a
+fresh start at 4,000 s, every port and stream gates 0, 1, 16, 17, 32, 33, 48
+and 63 run lists of 125 ns entries with a Set-And-Hold entry, and each list
+swaps twice with its change time on the start of that entry, 1 or 3 ns before
+it, 4 ns before it, 1 or 3 ns after it, 60 ns into it or 1 ns before the end
+of the cycle. In the second swap the hold entry is the last one and the cycle
+time cuts it by 1 or 2 ns. The fresh start puts every clock on 0, 3, 6 ... 21
+ns modulo 25 ns, and each swap picks a cycle whose hold entry starts on a
+multiple of 25 ns, so a change 1 or 3 ns before the entry start falls due in
+the entry's own clock and one 4 ns before it does not. Port 1 and stream gate
+1 take a base time 1,000 cycles in the past, which rolls forward onto the
+entry start. Port 7 moves its hold advance from 50 to 80 ns and back, so that
+only its look-ahead change meets the entry start. A step forward of 1,234,750
+ns and one back of 777,250 ns then restart every list on the start of its hold
+entry or up to 4 ns before or after it. The schedule model checks every gate
+state, hold, ttc and stream gate tick in every cycle, and the change times
+read back must match the roll-forward. At seed 1 the run has 32 swaps after
+the first start and two steps, and 16 changes or restarts land exactly on an
+entry start and 37 fall due in its clock. M91 now fails at the first of them,
+where port 0 raises hold at the CCT less its hold advance, and its waiver is
+gone.
 
 The twelve new rows all use unit testbenches, which take one to two minutes
 each to build on a quiet machine, so they add about six minutes to the sixteen
@@ -1073,8 +1101,7 @@ killed by a directed case of ``tb_psfp`` that clears a block with a filter
 write while frames of that filter arrive every cycle. M66 is killed by a
 case of ``tb_tx_ct`` whose sink takes a beat every cycle, so stream beats
 meet window reads in flight, and M83 by the read-bound case that
-``tb_tx_port_net`` now runs every time. Three waivers remain (M58, M91 and
-M129), one more than the requirements allow.
+``tb_tx_port_net`` now runs every time. Two waivers remain (M58 and M129).
 
 Proofs
 ------
