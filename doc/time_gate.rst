@@ -312,6 +312,17 @@ to 6 ns by the cycle time, and port 5 cuts one entry and skips the next. Port
 6 ns after an old entry boundary, and a step forward and one back restart
 every list. The same model checks every cycle.
 
+``tb_gate_dense`` ends with an edge run aimed at change times that meet an
+entry start. All 8 ports and eight stream gates run 125 ns entries with a
+Set-And-Hold entry, and each list swaps twice with its change time on that
+entry's start, 1, 3 or 4 ns before it, 1 or 3 ns after it, 60 ns into it or
+1 ns before the cycle end. In the second swap the hold entry is last and cut
+short by the cycle time by 1 or 2 ns. Port 1 and stream gate 1 use a base
+time 1,000 cycles in the past, port 7 changes its hold advance so that only
+the look-ahead lands on the entry start, and two steps restart every list on
+or next to its hold entry. At seed 1, 16 changes land exactly on an entry
+start. ``+edge_only`` runs this part alone.
+
 The dense run found two faults. A walker whose calculator job was granted in
 the cycle that a new change time reached it (``resched``) dropped the whole
 answer instead of keeping its entry part, asked again behind the other 15
