@@ -2,14 +2,16 @@
 // head cache and one returned entry waiting for the free list. The tail entry
 // is always an empty placeholder, so a link writes one whole row and never
 // reads back the previous one. A cut-through copy sits in the cache without
-// an entry of its own.
+// an entry of its own. The cache loads from the refill row or the enqueue
+// copy, two buses shared by all queues, and keeps no class or cut flag.
 
 `include "bj_assert.svh"
 
 module bj_qm_queue
   import bj_pkg::*;
 #(
-    parameter int INIT_TAIL = 0
+    parameter int INIT_TAIL = 0,
+    parameter int CLASS = 0
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -19,13 +21,13 @@ module bj_qm_queue
     // Link of one copy behind the tail
     input  logic                         link_i,
     input  logic     [   DESC_IDX_W-1:0] link_entry_i,
-    input  bj_desc_t                     link_desc_i,
     output logic                         link_to_cache_o,
     output logic     [   DESC_IDX_W-1:0] tail_o,
     // Cut-through copy straight into the cache of the empty queue
     input  logic                         cut_i,
-    input  bj_desc_t                     cut_desc_i,
     output logic                         cut_held_o,
+    // Linked or cut-through copy for the cache
+    input  bj_desc_t                     enq_desc_i,
     // Service: refill read and entry return
     output logic                         service_req_o,
     output logic                         refill_o,
@@ -48,7 +50,7 @@ module bj_qm_queue
 
   logic [DESC_IDX_W-1:0] head_q, head_d;
   logic [DESC_IDX_W-1:0] tail_q, tail_d;
-  logic [DESC_CNT_W-1:0] frames_q, frames_d;
+  logic [DESC_IDX_W-1:0] frames_q, frames_d;
   logic [CELL_CNT_W-1:0] cells_q, cells_d;
   logic cache_valid_q, cache_valid_d;
   bj_desc_t cache_desc_q, cache_desc_d;
@@ -56,9 +58,11 @@ module bj_qm_queue
   logic cache_owned_q, cache_owned_d;
   logic reading_q, reading_d;
   logic return_valid_q, return_valid_d;
-  logic [DESC_IDX_W-1:0] return_entry_q, return_entry_d;
   logic pop;
   logic in_ram;
+  logic link_cache;
+  logic enq_load;
+  logic cache_hold;
 
   assign pop = pop_i && cache_valid_q;
   assign in_ram = head_q != tail_q;
@@ -68,17 +72,16 @@ module bj_qm_queue
   assign link_to_cache_o = !cache_valid_q && !in_ram && !return_valid_q;
   assign refill_o = !cache_valid_q && !reading_q && in_ram;
   assign service_req_o = refill_o || return_valid_q;
+  assign link_cache = link_i && link_to_cache_o;
 
   always_comb begin
     head_d = head_q;
     tail_d = tail_q;
     cache_valid_d = cache_valid_q;
-    cache_desc_d = cache_desc_q;
     cache_entry_d = cache_entry_q;
     cache_owned_d = cache_owned_q;
     reading_d = reading_q;
     return_valid_d = return_valid_q;
-    return_entry_d = return_entry_q;
 
     // Service grant
     if (service_gnt_i) begin
@@ -89,7 +92,6 @@ module bj_qm_queue
     // Refill data
     if (fill_i) begin
       cache_valid_d = 1'b1;
-      cache_desc_d = fill_desc_i;
       cache_entry_d = head_q;
       cache_owned_d = 1'b1;
       head_d = fill_next_i;
@@ -101,7 +103,6 @@ module bj_qm_queue
       tail_d = link_entry_i;
       if (link_to_cache_o) begin
         cache_valid_d = 1'b1;
-        cache_desc_d = link_desc_i;
         cache_entry_d = tail_q;
         cache_owned_d = 1'b1;
         head_d = link_entry_i;
@@ -111,22 +112,31 @@ module bj_qm_queue
     // Cut-through copy
     if (cut_i) begin
       cache_valid_d = 1'b1;
-      cache_desc_d  = cut_desc_i;
       cache_owned_d = 1'b0;
     end
 
-    // Pop; a cut-through copy has no entry to return
+    // Pop; a cut-through copy has no entry to return. The returned entry
+    // stays in cache_entry_q, which nothing loads while the return waits.
     if (pop) begin
       cache_valid_d = 1'b0;
-      if (cache_owned_q) begin
-        return_valid_d = 1'b1;
-        return_entry_d = cache_entry_q;
-      end
+      if (cache_owned_q) return_valid_d = 1'b1;
     end
   end
 
+  // Cache load. A refill needs entries in RAM and an enqueue copy needs
+  // none, so the two never meet, and the select is written as one-hot AND-OR
+  // to keep it to one gate level in every bit.
+  assign enq_load   = link_cache || cut_i;
+  assign cache_hold = !fill_i && !enq_load;
+
   always_comb begin
-    frames_d = frames_q + DESC_CNT_W'(accept_i) - DESC_CNT_W'(pop);
+    cache_desc_d = ({$bits(bj_desc_t){fill_i}} & fill_desc_i) |
+        ({$bits(bj_desc_t){enq_load}} & enq_desc_i) |
+        ({$bits(bj_desc_t){cache_hold}} & cache_desc_q);
+  end
+
+  always_comb begin
+    frames_d = frames_q + DESC_IDX_W'(accept_i) - DESC_IDX_W'(pop);
     cells_d  = cells_q;
     if (accept_i) cells_d = cells_d + CELL_CNT_W'(accept_cells_i);
     if (pop) cells_d = cells_d - CELL_CNT_W'(cache_desc_q.cells);
@@ -143,7 +153,6 @@ module bj_qm_queue
       cache_owned_q <= 1'b0;
       reading_q <= 1'b0;
       return_valid_q <= 1'b0;
-      return_entry_q <= '0;
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
@@ -154,7 +163,6 @@ module bj_qm_queue
       cache_owned_q <= cache_owned_d;
       reading_q <= reading_d;
       return_valid_q <= return_valid_d;
-      return_entry_q <= return_entry_d;
     end
   end
 
@@ -166,13 +174,19 @@ module bj_qm_queue
   assign tail_o = tail_q;
   assign head_o = head_q;
   assign return_valid_o = return_valid_q;
-  assign return_entry_o = return_entry_q;
+  assign return_entry_o = cache_entry_q;
   assign head_valid_o = cache_valid_q;
-  assign head_desc_o = cache_desc_q;
   assign head_entry_o = cache_entry_q;
   assign cut_held_o = cache_valid_q && !cache_owned_q;
-  assign frames_o = frames_q;
+  assign frames_o = DESC_CNT_W'(frames_q);
   assign cells_o = cells_q;
+
+  // The class is the queue's own, and only a cut-through copy is not owned
+  always_comb begin
+    head_desc_o = cache_desc_q;
+    head_desc_o.qclass = bj_class_t'(CLASS);
+    head_desc_o.cut = !cache_owned_q;
+  end
 
   // Checks
   `BJ_ASSERT(GrantOnRequest, service_gnt_i |-> service_req_o)
@@ -187,6 +201,11 @@ module bj_qm_queue
   `BJ_ASSERT(CellsNotNegative, pop |-> cells_q >= CELL_CNT_W'(cache_desc_q.cells))
   `BJ_ASSERT(FramesCoverQueue, frames_q == '0 |-> !cache_valid_q && !in_ram)
   `BJ_ASSERT(NoFrameOverflow, accept_i |-> frames_q != '1)
+  `BJ_ASSERT(LoadsApart, !(fill_i && enq_load))
+  `BJ_ASSERT(ReturnEntryHeld, return_valid_q |-> !fill_i && !link_cache)
+  `BJ_ASSERT(FillOwnClass, fill_i |-> fill_desc_i.qclass == bj_class_t'(CLASS) && !fill_desc_i.cut)
+  `BJ_ASSERT(EnqOwnClass, enq_load |-> enq_desc_i.qclass == bj_class_t'(CLASS) &&
+                                       enq_desc_i.cut == cut_i)
   `BJ_ASSERT_KNOWN(HeadValidKnown, head_valid_o)
   `BJ_ASSERT_KNOWN(ServiceReqKnown, service_req_o)
 

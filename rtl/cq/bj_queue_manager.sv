@@ -246,16 +246,29 @@ module bj_queue_manager
   end
 
   // Cut-through copies, one per accepted port
-  bj_desc_t [NUM_PORTS-1:0] cut_desc;
-
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cut_desc[p] = enq_req_i.desc;
-      cut_desc[p].fanout = FANOUT_W'(candidate_count);
-      cut_desc[p].edit = bj_edit_e'(enq_req_i.edit[p]);
       for (int c = 0; c < NUM_CLASSES; c++) begin
         queue_cut[p*NUM_CLASSES+c] = cut_fire && accept[p] && enq_class == bj_class_t'(c);
       end
+    end
+  end
+
+  // Copies into the head caches, from the link register or from a cut-through
+  // request. The linker waits while a cut-through frame is taken, so one bus
+  // serves both, and only the edit differs between ports.
+  bj_desc_t enq_copy;
+  bj_desc_t [NUM_PORTS-1:0] port_copy;
+
+  always_comb begin
+    enq_copy = link_desc_q;
+    if (cut_fire) begin
+      enq_copy = enq_req_i.desc;
+      enq_copy.fanout = FANOUT_W'(candidate_count);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_copy[p] = enq_copy;
+      port_copy[p].edit = bj_edit_e'(cut_fire ? enq_req_i.edit[p] : link_edit_q[p]);
     end
   end
 
@@ -327,7 +340,8 @@ module bj_queue_manager
       localparam int Q = p * NUM_CLASSES + c;
 
       bj_qm_queue #(
-          .INIT_TAIL(Q)
+          .INIT_TAIL(Q),
+          .CLASS    (c)
       ) u_queue (
           .clk_i          (clk_i),
           .rst_ni         (rst_ni),
@@ -335,11 +349,10 @@ module bj_queue_manager
           .accept_cells_i (enq_req_i.desc.cells),
           .link_i         (queue_link[Q]),
           .link_entry_i   (alloc_entry),
-          .link_desc_i    (link_desc),
           .link_to_cache_o(queue_to_cache[Q]),
           .cut_i          (queue_cut[Q]),
-          .cut_desc_i     (cut_desc[p]),
           .cut_held_o     (queue_cut_held[Q]),
+          .enq_desc_i     (port_copy[p]),
           .tail_o         (queue_tail[Q]),
           .service_req_o  (queue_service_req[Q]),
           .refill_o       (queue_refill[Q]),
