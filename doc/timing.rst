@@ -117,9 +117,9 @@ cell. The time is the wall time of the Yosys run (step ``1_2_yosys``).
    * - ``bj_tsn_switch`` top, units as black boxes
      - 2,194
      - 1 min
-   * - ``bj_queue_manager``
-     - 118,538
-     - 10 min
+   * - ``bj_queue_manager`` (``make synth-unit``)
+     - 111,529
+     - 23 min
    * - ``bj_commit``
      - 195,897
      - 12 min
@@ -193,11 +193,11 @@ setup slack and is positive when the unit meets timing.
      - TNS buffered
      - Hold WNS
    * - ``bj_queue_manager``
-     - 132,934
-     - 601
-     - 0
-     - 434
-     - 0
+     - 122,893
+     - -630
+     - -4,211,601
+     - -712
+     - -4,825,092
      - 67
    * - ``bj_commit``
      - 212,258
