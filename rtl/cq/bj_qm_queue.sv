@@ -50,7 +50,7 @@ module bj_qm_queue
 
   logic [DESC_IDX_W-1:0] head_q, head_d;
   logic [DESC_IDX_W-1:0] tail_q, tail_d;
-  logic [DESC_IDX_W-1:0] frames_q, frames_d;
+  logic [DESC_CNT_W-1:0] frames_q, frames_d;
   logic [CELL_CNT_W-1:0] cells_q, cells_d;
   logic cache_valid_q, cache_valid_d;
   bj_desc_t cache_desc_q, cache_desc_d;
@@ -136,7 +136,7 @@ module bj_qm_queue
   end
 
   always_comb begin
-    frames_d = frames_q + DESC_IDX_W'(accept_i) - DESC_IDX_W'(pop);
+    frames_d = frames_q + DESC_CNT_W'(accept_i) - DESC_CNT_W'(pop);
     cells_d  = cells_q;
     if (accept_i) cells_d = cells_d + CELL_CNT_W'(accept_cells_i);
     if (pop) cells_d = cells_d - CELL_CNT_W'(cache_desc_q.cells);
@@ -178,7 +178,7 @@ module bj_qm_queue
   assign head_valid_o = cache_valid_q;
   assign head_entry_o = cache_entry_q;
   assign cut_held_o = cache_valid_q && !cache_owned_q;
-  assign frames_o = DESC_CNT_W'(frames_q);
+  assign frames_o = frames_q;
   assign cells_o = cells_q;
 
   // The class is the queue's own, and only a cut-through copy is not owned
