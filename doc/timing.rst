@@ -117,7 +117,7 @@ cell. The time is the wall time of the Yosys run (step ``1_2_yosys``).
    * - ``bj_tsn_switch`` top, units as black boxes
      - 2,194
      - 1 min
-   * - ``bj_queue_manager`` (``make synth-unit``)
+   * - ``bj_queue_manager`` (``make synth-unit``, commit 7fbd399)
      - 111,529
      - 23 min
    * - ``bj_commit``
@@ -192,7 +192,7 @@ setup slack and is positive when the unit meets timing.
      - WNS buffered
      - TNS buffered
      - Hold WNS
-   * - ``bj_queue_manager``
+   * - ``bj_queue_manager``, commit 7fbd399
      - 122,893
      - -630
      - -4,211,601
