@@ -168,6 +168,42 @@ module tb_mgmt;
     cfg_hist[cyc]  = cfg;
   end
 
+  // Time commands to the counter. A TIME_CTRL write with its handshake edge
+  // at hs takes effect in the cycle after the handshake, so its set or step
+  // request is in cycle hs, and no other cycle may carry one, reset included.
+  // We judge each cycle PulseLag cycles late, so that the write tasks have
+  // entered every handshake of that cycle in the model.
+  localparam int PulseLag = 16;
+  bit set_hist[longint];
+  bit step_hist[longint];
+  bit set_due[longint];
+  bit step_due[longint];
+  longint pulse_checked = 0;
+  int steps_seen = 0;
+  int sets_seen = 0;
+
+  task automatic check_time_pulses(input longint upto);
+    while (pulse_checked < upto) begin
+      pulse_checked++;
+      check(set_hist[pulse_checked] == set_due.exists(pulse_checked), $sformatf(
+            "time set request %0d in cycle %0d, expected %0d", set_hist[pulse_checked],
+            pulse_checked, set_due.exists(pulse_checked)));
+      check(step_hist[pulse_checked] == step_due.exists(pulse_checked), $sformatf(
+            "time step request %0d in cycle %0d, expected %0d", step_hist[pulse_checked],
+            pulse_checked, step_due.exists(pulse_checked)));
+      sets_seen += int'(set_hist[pulse_checked]);
+      steps_seen += int'(step_hist[pulse_checked]);
+      set_hist.delete(pulse_checked);
+      step_hist.delete(pulse_checked);
+    end
+  endtask
+
+  always @(negedge clk) begin
+    set_hist[cyc]  = time_ctl.set;
+    step_hist[cyc] = time_ctl.step;
+    check_time_pulses(cyc - PulseLag);
+  end
+
   task automatic check(input bit ok, input string what);
     checks++;
     if (!ok) $fatal(1, "cycle %0d: %s", cyc, what);
@@ -218,6 +254,10 @@ module tb_mgmt;
         wstrb = 4'($urandom);
         hs_cycle = cyc;
       end
+    end
+    if (addr == at("TIME_CTRL") && strb[0]) begin
+      if (data[1]) set_due[hs_cycle] = 1;
+      else if (data[2]) step_due[hs_cycle] = 1;
     end
     forever begin
       bready = b_wait == 0;
@@ -1760,6 +1800,9 @@ module tb_mgmt;
     check_all_counters(8);
     sync_legacy_model();
     final_pass();
+    repeat (PulseLag) @(negedge clk);
+    check_time_pulses(cyc - 1);
+    check(steps_seen > 0 && sets_seen > 0, "no time step or set requested");
 
     $display("PASS tb_mgmt: %0d checks", checks);
     $finish;
