@@ -937,9 +937,38 @@ run with ``dv/mutants/run.sh ct stats``:
 
 M58 keeps a dead stage-3 operation of the statistics pipeline live in stage 4.
 ``tb_mgmt`` clears counters in the middle of traffic and checks the clear
-boundary exactly, and still passes. The equivalence proof of the module did
-not finish in 900 s, so it is waived as a survivor until we know whether a
-stale row always hides the forwarded sum.
+boundary exactly, and still passes. We then checked the module against the
+fault with a sequential miter. Yosys reads both copies as the ``equiv:`` mode
+does, maps the RAM to flops, zeroes every initial value and writes the miter
+as AIGER, and ABC's ``dprove`` finds a difference within six cycles.
+
+The difference is a counter read that enters the pipeline in the cycle of a
+clear. With the fault it takes the sum of the stage-3 operation on its row
+from stage 4, so it returns the count after that operation's increment, where
+the design returns the RAM word from before it. For example, with a count of
+5 and an increment of 2 in stage 3, the design answers 5 and the fault
+answers 7. The read's handshake comes before the clear's, and a read racing an
+increment may return the value before or after it, so no check that follows
+the specification can tell the two apart. Every other operation that could
+take the stage-4 sum is either on a stale row, which starts from zero, or
+meets a newer live write of its row in stage 2 or 3, which wins. M58 therefore
+stays waived. A proof of the same miter with reads in clear cycles left out
+did not finish in 1,500 s, so that last argument is not proved.
+
+Note that ABC's ``dsec`` compares two networks. Given only a miter, it takes
+the network as its own spec and reports M59's miter equivalent in 4 s,
+although ``tb_mgmt`` kills M59, so it must get the gold and the faulty
+network as two files (it then finds M59
+in 3 s and had not finished M58 after 300 s). ``dprove`` on the miter reports
+both M58 and M59 as not equivalent in about a second.
+
+M130 sets the time step request in reset, so the management unit asks the
+counter for a step in the first cycle after reset without a register write.
+The step then adds the zero reset offset, so the time stays right and the
+older checks passed. ``tb_mgmt`` now keeps a per-cycle model of the set and
+step requests, which come only in the cycle after the handshake of a
+``TIME_CTRL`` write with ``SET`` or ``STEP``, and compares the unit's time
+control output with it in every cycle from the start of reset on.
 
 M39 makes a stage register of the stream gate check come out of reset valid.
 We built the top-level testbench with it and ran ``psfp_gate_reset``, which
