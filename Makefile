@@ -115,16 +115,17 @@ coverage: $(COV_BUILD)/tests.txt
 mutants:
 	JOBS=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) BUILD=$(BUILD) dv/mutants/run.sh
 
-# Proofs, one SymbiYosys file each; an undecided proof fails like a false one
-FORMAL_JOBS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
-formal:
+# Proofs, one SymbiYosys file each and one make job each, so that -j runs
+# them side by side; an undecided proof fails like a false one
+FORMAL_JOBS ?= $(basename $(notdir $(wildcard dv/formal/*.sby)))
+formal: $(addprefix formal-,$(FORMAL_JOBS))
+
+formal-%:
 	@mkdir -p $(BUILD)/formal
-	@fail=0; for job in $(FORMAL_JOBS); do \
-	  rm -rf $(abspath $(BUILD))/formal/$$job; \
-	  if (cd dv/formal && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/$$job $$job.sby > /dev/null 2>&1) && \
-	     grep -q 'DONE (PASS' $(BUILD)/formal/$$job/logfile.txt; then echo "formal: $$job proved"; \
-	  else echo "formal: $$job FAILED ($(BUILD)/formal/$$job/logfile.txt)"; fail=1; fi; \
-	done; exit $$fail
+	@rm -rf $(abspath $(BUILD))/formal/$*
+	@if (cd dv/formal && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/$* $*.sby > /dev/null 2>&1) && \
+	   grep -q 'DONE (PASS' $(BUILD)/formal/$*/logfile.txt; then echo "formal: $* proved"; \
+	else echo "formal: $* FAILED ($(BUILD)/formal/$*/logfile.txt)"; exit 1; fi
 
 include syn/synth.mk
 
