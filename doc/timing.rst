@@ -331,8 +331,34 @@ ends in the preemptable editor's shaping register.
 
 Each side reader's cell FIFO and the cut-through reader's row FIFO now keep
 their rows in a ``bj_ram_tp`` RAM behind one output register
-(``bj_tx_row_fifo``). The synthesis of that RTL had not been run when this
-was written.
+(``bj_tx_row_fifo``). ``make synth-unit UNIT=bj_tx_port`` on port 0 on the
+RTL of commit aa88264 gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Cells
+     - Cells buffered
+     - WNS netlist
+     - WNS buffered
+     - Hold WNS
+   * - aa88264
+     - 135,775
+     - 149,333
+     - 579
+     - 592
+     - 52
+
+Each reader's cell FIFO fell from about 22,300 cells to 3,622 plus a
+register-file macro, and the cut-through reader with its row FIFO is 16,618
+(budget 20,000). The port is still 35,775 cells over its budget of 100,000
+after the two reworks (cut-through window, rows in RAM), and we list it as a
+miss. The largest parts are now the staging (14,090), the shaper (13,076),
+the cut-through reader (12,956 and its row FIFO of 3,645), length-aware
+gating (12,171) and the two editors (10,694 each). The worst path still
+starts at ``cfg_i`` (the port's speed) and ends in the preemptable side's
+read urgency flag.
 
 Gate engine after the restructuring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

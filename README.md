@@ -135,9 +135,11 @@ behind a standing queue so that store-and-forward latency does not show as
 idle wire (`doc/verification.rst`).
 
 Timing after synthesis is in `doc/timing.rst`. After buffering, forwarding
-(1,353 ps) and commit (889 ps) meet timing on their own after their rework,
-and the queue manager (434 ps), management (972 ps), transmit port (618 ps)
-and receive adapter (991 ps) did on earlier RTL (`make synth-unit`). The
+(1,353 ps), commit (889 ps) and the transmit port (592 ps) meet timing on
+their own after their rework, and management (972 ps) and the receive
+adapter (991 ps) did on earlier RTL (`make synth-unit`). The queue manager misses by 712 ps
+after buffering, on the path from an enqueue request through the threshold
+compares into the counters, before and after its head-cache rework. The
 whole switch was linked by `make synth` but not timed.
 
 ## Layout
@@ -151,19 +153,15 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- Two tests fail and stay in the suite, listed with their reasons in
-  `dv/tests/known_failures.txt`:
-  - `start_align`: with every port's gate opening at once, the preemptable
-    side of port 3 runs dry 12 cycles after its first beat, while the
-    express frame of the same port starts 3 cycles later. Keeping the
-    preemptable side's read urgency through the express start did not
-    change the failure, and its cause is not traced.
-  - `ct_claim_late`, which passed before this round's merge: no cut-through
-    decision comes late any more at its seed, so the ring never loses a
-    claimed frame's first beat and the test stops before the refusal it
-    checks. The header arbiter and commit changes both move decision times,
-    and which one did it is not traced. The late refusal is still checked
-    at unit level by `tb_commit`.
+- One test fails and stays in the suite, listed with its reason in
+  `dv/tests/known_failures.txt`: `start_align`, where with every port's gate
+  opening at once the preemptable side of port 3 runs dry 12 cycles after its
+  first beat. A trace shows all sixteen sides of the eight ports urgent at one
+  bank in the same cycles, so a preemptable side waits behind every express
+  read for 13 cycles against the 9-cycle bound, which holds only with one
+  urgent side per port at a bank (RV2). Serving first the side whose frame
+  started first moved the failure later in the frame, to octet 176, and that
+  second cause is not traced, so the change is not in this tree.
 - Transmit read bounds: each side keeps two reads waiting at the banks at
   once (the second on the other side's read stream), and `tb_tx_port_net`
   shows no side running dry with every urgent read granted at its 9-cycle
@@ -195,16 +193,16 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   | Forwarding | 71,715 | 200,000 | after its rework |
   | Commit | 77,595 | 100,000 | after its rework |
   | Receive adapter, network port | 48,979 | 60,000 | current |
-  | Queue manager (`make synth`) | 137,349 | 120,000 | current |
-  | Transmit port, network port | 170,410 | 100,000 | before the row RAMs |
+  | Queue manager | 111,529 | 120,000 | after its head-cache rework, one flop per queue before the last change |
+  | Transmit port, network port | 135,775 | 100,000 | current, a miss after two reworks |
   | Buffer manager (`make synth`) | 443,347 | 300,000 | before the row select change |
   | Stream filtering (`make synth`) | 482,660 | 300,000 | before the identification rework |
   | Management (`make synth`) | 272,740 | 200,000 | before the statistics rework |
   | Gate engine (`make synth`) | 1,524,508 | 150,000 | before the parameter RAMs |
 
-  The transmit port, buffer manager, stream filtering, management and gate
-  engine were reworked after these runs, but their synthesis did not finish
-  on the shared machine, so they have no figure yet. The gate engine's own
+  The buffer manager, stream filtering, management and gate engine were
+  reworked after these runs, but their synthesis did not finish on the
+  shared machine, so they have no figure yet. The gate engine's own
   Yosys gate counts fell by about a quarter (`doc/timing.rst`), which leaves
   it several times over its budget: every list still holds two 64-bit slot
   times with their comparators, and every port list its eight time-to-close
@@ -215,13 +213,17 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   whole-switch WNS exists. Per-unit figures are in `doc/timing.rst`. No unit
   has been laid out; `make pnr` was checked on one small module.
 - Proofs: `make formal` proves the queue manager's answers, tail drops and
-  frame counts, selection across sides, length-aware gating and the header
-  arbiter's two bounds at the formal size, besides the earlier single-unit
-  proofs. Queue order and no loss are checked in simulation only
-  (`bj_cq_assert`). Cell ownership across the buffer manager was tried at
-  32 cells and stayed undecided after 8 minutes, so it is not in the suite.
-  The gate engine's cycle-boundary rule and the express bound end to end
-  are not proved, and hold is proved at selection only.
+  frame counts, selection across sides, length-aware gating, the header
+  arbiter's two bounds and cell ownership in the buffer manager at the formal
+  size (`cell_alloc`, `cell_free` and `cell_discard`, which meet at the free
+  lists), besides the earlier single-unit proofs. Queue order and no loss are
+  checked in simulation only (`bj_cq_assert`), as is cell ownership in the
+  receive contexts, commit and the queues. The express bound at the transmit
+  port was tried on selection and the adapter and stayed undecided after 25
+  minutes, so it is checked in simulation by `bj_tx_assert_express` in the
+  transmit testbenches, for stored frames only, because a cut-through frame
+  also waits for its ingress lead. The gate engine's cycle-boundary rule is
+  not proved, and hold is proved at selection only.
 - Coverage: `make coverage` is written, but the suite has not been measured
   as a whole. The coverage build of the top-level testbench did not finish
   in 94 minutes on the shared machine, so no top-level test and no
@@ -229,22 +231,32 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   coverage is in `doc/verification.rst`, where the gate engine stays under
   90 % because `tb_time_gate` ran past its time limit under coverage. CI
   does not run `make coverage`.
-- Planted faults: 102 rows, among them 18 new ones in forwarding,
-  management, commit and the time counter, and new directed cases kill
-  M66, M83, M92 and M103. Three survivors are waived with their reasons in
-  `dv/mutants/waivers.txt`, one more than the two the requirements allow:
-  M58 (statistics pipeline), M91 (gate calculator) and M129 (commit heads,
-  whose fault only the policing request shows, which `tb_commit` does not
-  check).
+- Planted faults: 115 rows. Eight rows dropped earlier when their lines
+  changed are back on the lines that now do their jobs, and the fault that
+  M12 once ran on (the reset value of the time step request) is back as
+  M130; `doc/verification.rst` lists what was moved, rewritten and restored.
+  New directed cases kill M91 (`tb_gate_dense`'s edge run), M129 and three
+  new commit rows (`tb_commit`'s policing checks) and M130 (`tb_mgmt`'s time
+  request checks). One survivor is waived in `dv/mutants/waivers.txt`: M58 in
+  the statistics pipeline, which ABC's `dprove` shows differs only for a read
+  racing a clear, where either answer is allowed. That no other operation can
+  take the sum is argued, not proved.
 - Stream filtering: an identified frame whose own filter is disabled is not
   passed to a wildcard filter. A filter write takes 5 cycles. A flood on one
   meter commits at least 14 frames in 16 cycles.
-- `tb_commit` fails at seed 6 (not a suite seed) on its end-of-run stimulus
-  thresholds (186 cut-through frames where it wants more than 200). The
-  idle-check failure it showed before was a testbench fault and is fixed.
-  `tb_mgmt` failed before when its random stream was shifted, with
+- `tb_commit` passes seeds 1 to 8 with its reworked stimulus; its seed 6
+  failed before on its end-of-run cut-through thresholds, which were not
+  changed. `tb_mgmt` failed before when its random stream was shifted, with
   `TBL_ERR` set after a command the model expects to succeed; two shifted
-  seeds tried now pass, and the case is not traced.
+  seeds tried since pass, and the case is not traced.
+- A statistics read can return a count from before a clear. In a trace of
+  `bj_mgmt_stat_ram` alone, with a clear, an update of a row in the next cycle
+  and a second clear one cycle later together with a read of that row, the
+  read returns the row's count from before the first clear, because the
+  update cleared the row's stale bit and was then dropped by the second
+  clear. The read's handshake is one cycle after the first clear, so the
+  specification wants the cleared count. It was not reproduced through the
+  register port and no test covers it.
 - The testbench's receive MAC model keeps one FIFO per side; if the
   specification's FIFO size per port means one FIFO for both sides, the
   model's check is looser than that.
