@@ -10,3 +10,7 @@ dv/tb/bj_tb_mgmt_bfm.sv
 dv/tb/bj_tb_axil_master.sv
 dv/tb/tb_top.sv
 dv/tb/bj_tb_cover.sv
+rtl/tx/bj_tx_fit_pkg.sv
+rtl/tx/bj_tx_assert_lag.sv
+rtl/tx/bj_tx_assert_select.sv
+rtl/tx/bj_tx_assert_express.sv
