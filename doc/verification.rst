@@ -1340,7 +1340,12 @@ offer one without such a wait.
 Cut-through frames are left out, because their first beat also waits for the
 lead of the ingress (section "Cut-through" of ``doc/interface.rst``), which
 can take well over 8 cycles. With the bound lowered to 3 in a copy of the
-checker, ``tb_tx_port`` fails on ``PortExpressBound``.
+checker, ``tb_tx_port`` fails on ``PortExpressBound``. The top-level
+testbench binds the three transmit checkers too, into every port. With them
+bound, ``preempt_suspend``, ``hold``, ``express_delay``, ``gate_accuracy``,
+``gate_swap_past``, ``release_cancels_hold``, ``preempt_inactive_hold``,
+``ct_latency``, ``tput_64`` and ``tput_imix`` were run at their suite seeds
+and pass.
 
 Planted faults and tighter bounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

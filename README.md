@@ -220,8 +220,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   checked in simulation only (`bj_cq_assert`), as is cell ownership in the
   receive contexts, commit and the queues. The express bound at the transmit
   port was tried on selection and the adapter and stayed undecided after 25
-  minutes, so it is checked in simulation by `bj_tx_assert_express` in the
-  transmit testbenches, for stored frames only, because a cut-through frame
+  minutes, so it is checked in simulation by `bj_tx_assert_express`, bound
+  into the transmit testbenches and the top-level testbench with the
+  selection and length-aware gating checkers, for stored frames only, because a cut-through frame
   also waits for its ingress lead. The gate engine's cycle-boundary rule is
   not proved, and hold is proved at selection only.
 - Coverage: `make coverage` is written, but the suite has not been measured
