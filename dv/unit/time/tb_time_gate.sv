@@ -639,6 +639,25 @@ module tb_time_gate #(
     err   = tbl_rsp.err;
   endtask
 
+  // Reset, set the time, program the setup lead and start checking afresh
+  task automatic fresh_start(input logic [SEC_W-1:0] sec, input longint span);
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(negedge clk);
+    ctl.set = 1'b1;
+    ctl.set_value = '{sec: sec, ns: 32'd0, frac: 16'd0};
+    @(negedge clk);
+    ctl.set = 1'b0;
+    repeat (100) @(negedge clk);
+    reg_write(32'h2400, int'(Lead));
+    for (int l = 0; l < NumLists; l++) regen_due[l] = 1'b1;
+    horizon = lin_of(time_out) + span;
+    prev_valid = 1'b0;
+    gate_check = 1'b1;
+  endtask
+
   function automatic int list_base(int l);
     return l < NUM_NET_PORTS ? 32'h2000 + 32'h80 * l : 32'h3000 + 32'h40 * (l - NUM_NET_PORTS);
   endfunction
@@ -1198,21 +1217,7 @@ module tb_time_gate #(
     end
 
     // Fresh start at 3,000 s
-    @(negedge clk);
-    rst_n = 1'b0;
-    @(negedge clk);
-    rst_n = 1'b1;
-    while (!init_done) @(negedge clk);
-    ctl.set = 1'b1;
-    ctl.set_value = '{sec: 48'd3000, ns: 32'd0, frac: 16'd0};
-    @(negedge clk);
-    ctl.set = 1'b0;
-    repeat (100) @(negedge clk);
-    reg_write(32'h2400, int'(Lead));
-    for (int l = 0; l < NumLists; l++) regen_due[l] = 1'b1;
-    horizon = lin_of(time_out) + 64'd700_000;
-    prev_valid = 1'b0;
-    gate_check = 1'b1;
+    fresh_start(48'd3000, 64'd700_000);
     ticks_before = ticks;
     changes_before = gate_changes;
     swaps_before = change_done_seen;
@@ -1414,21 +1419,7 @@ module tb_time_gate #(
     edge_ccts.delete();
 
     // Fresh start at 4,000 s, so every clock falls on 0, 3, 6 ... 21 mod 25 ns
-    @(negedge clk);
-    rst_n = 1'b0;
-    @(negedge clk);
-    rst_n = 1'b1;
-    while (!init_done) @(negedge clk);
-    ctl.set = 1'b1;
-    ctl.set_value = '{sec: 48'd4000, ns: 32'd0, frac: 16'd0};
-    @(negedge clk);
-    ctl.set = 1'b0;
-    repeat (100) @(negedge clk);
-    reg_write(32'h2400, int'(Lead));
-    for (int l = 0; l < NumLists; l++) regen_due[l] = 1'b1;
-    horizon = lin_of(time_out) + 64'd800_000;
-    prev_valid = 1'b0;
-    gate_check = 1'b1;
+    fresh_start(48'd4000, 64'd800_000);
     swaps_before = change_done_seen;
     steps_before = step_applied;
 
