@@ -991,6 +991,30 @@ The flow was checked on one small module, ``bj_tx_select`` (commit
      - 135
      - 0
 
-No unit of the switch has been laid out yet. ``bj_rx_adapter`` (48,979
-cells) is the one unit under 60,000 cells at full size and is the first to
-run.
+``bj_rx_adapter`` (port 0, full size, 48,979 cells in synthesis) was started
+with ``NUM_CORES=4 make pnr UNIT=bj_rx_adapter`` on the RTL of commit caccf37
+on a loaded machine. It went through floorplan, placement (global placement
+alone took 27 minutes), clock tree and global routing. The global route
+report at the slow corner gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Area (um2)
+     - Utilization
+     - Setup worst slack (ps)
+     - Setup TNS
+     - Setup skew (ps)
+   * - After global routing
+     - 8,317
+     - 43 %
+     - 205.7
+     - 0
+     - 42.2
+
+Detailed routing had reached 20 % of its first pass with no violation when
+we stopped it, because it already held 10.5 GB and the machine was needed
+for the test suite. So no unit has routed wires yet, and there are no hold,
+DRC or fast-corner figures. The flow keeps each stage's database, so the run
+can go on from global routing.
