@@ -211,7 +211,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - Timing: `make synth` linked the whole switch for the first time
   (5,310,233 cells), but its timing report was stopped unfinished, so no
   whole-switch WNS exists. Per-unit figures are in `doc/timing.rst`. No unit
-  has been laid out; `make pnr` was checked on one small module.
+  has been routed. `make pnr UNIT=bj_rx_adapter` went through placement,
+  clock tree and global routing with 205.7 ps of setup slack at the slow
+  corner, and detailed routing was stopped at 20 % for memory.
 - Proofs: `make formal` proves the queue manager's answers, tail drops and
   frame counts, selection across sides, length-aware gating, the header
   arbiter's two bounds and cell ownership in the buffer manager at the formal
