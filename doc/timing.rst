@@ -463,6 +463,45 @@ with their comparators, the running cycle end and the next entry in every
 walker, and eight 35-bit countdowns with their minimum and saturation in
 every time to close.
 
+``make synth-unit UNIT=bj_time_gate`` then finished on this version (commit
+caccf37), at low priority on a machine with a load average near 30. Yosys
+took 2 hours 18 minutes of wall time and 2,721 s of processor time, so on a
+core of its own it would still miss the 30-minute target. The netlist has
+1,075,112 cells, 29 % fewer than before the parameter RAMs and still seven
+times the budget of 150,000:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Cells
+   * - ``bj_gate_walker``
+     - 80
+     - 432,917
+   * - ``bj_gate_list``
+     - 72
+     - 218,251
+   * - ``bj_gate_ttc``
+     - 8
+     - 143,992
+   * - ``bj_gate_offsets``
+     - 8
+     - 89,896
+   * - ``bj_gate_calc``
+     - 5
+     - 88,290
+   * - ``bj_gate_store``
+     - 8
+     - 26,429
+   * - RAM macros and the rest
+     - 
+     - 75,337
+
+After the two reworks we list the gate engine's area and Yosys time as
+misses. The walkers are the largest part, about 5,400 cells each, and hold
+the per-list slot times and comparators that the plan keeps in flops.
+
 Filtering, forwarding and management after the area rework
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -198,14 +198,14 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   | Buffer manager (`make synth`) | 443,347 | 300,000 | before the row select change |
   | Stream filtering (`make synth`) | 482,660 | 300,000 | before the identification rework |
   | Management (`make synth`) | 272,740 | 200,000 | before the statistics rework |
-  | Gate engine (`make synth`) | 1,524,508 | 150,000 | before the parameter RAMs |
+  | Gate engine | 1,075,112 | 150,000 | current, a miss after two reworks |
 
-  The buffer manager, stream filtering, management and gate engine were
-  reworked after these runs, but their synthesis did not finish on the
-  shared machine, so they have no figure yet. The gate engine's own
-  Yosys gate counts fell by about a quarter (`doc/timing.rst`), which leaves
-  it several times over its budget: every list still holds two 64-bit slot
-  times with their comparators, and every port list its eight time-to-close
+  The buffer manager, stream filtering and management were reworked after
+  these runs, but their synthesis did not finish on the shared machine, so
+  they have no figure yet. The gate engine is seven times over its budget
+  after two reworks, and its Yosys run took 2,721 s of processor time against
+  a target of 30 minutes: every list still holds two 64-bit slot times with
+  their comparators, and every port list its eight time-to-close
   countdowns. The buffer manager's two crossbars are expected to keep it
   over its budget until writers or readers share select lanes.
 - Timing: `make synth` linked the whole switch for the first time
