@@ -498,8 +498,11 @@ times the budget of 150,000:
      - 
      - 75,337
 
-After the two reworks we list the gate engine's area and Yosys time as
-misses. The walkers are the largest part, about 5,400 cells each, and hold
+Its timing on the netlist is -2,539 ps WNS, and after buffering -80 ps WNS
+with -85,525 ps TNS (1,159,227 cells) and 70 ps of hold slack. The worst
+path still runs from the time counter (``u_counter/time_o``) through 99
+cells into the time to close of port list 0. After the two reworks we list
+the gate engine's area and Yosys time as misses. The walkers are the largest part, about 5,400 cells each, and hold
 the per-list slot times and comparators that the plan keeps in flops.
 
 Filtering, forwarding and management after the area rework
