@@ -639,8 +639,14 @@ module tb_time_gate #(
     err   = tbl_rsp.err;
   endtask
 
-  // Reset, set the time, program the setup lead and start checking afresh
+  // New models, reset, set the time, program the setup lead and start
+  // checking afresh
   task automatic fresh_start(input logic [SEC_W-1:0] sec, input longint span);
+    gate_check = 1'b0;
+    for (int l = 0; l < NumLists; l++) begin
+      models[l] = new(l < NUM_NET_PORTS);
+      regen_due[l] = 1'b0;
+    end
     @(negedge clk);
     rst_n = 1'b0;
     @(negedge clk);
@@ -1210,12 +1216,6 @@ module tb_time_gate #(
     int swaps = 0;
     int late_swaps[2] = '{3, NUM_NET_PORTS + 20};
 
-    gate_check = 1'b0;
-    for (int l = 0; l < NumLists; l++) begin
-      models[l] = new(l < NUM_NET_PORTS);
-      regen_due[l] = 1'b0;
-    end
-
     // Fresh start at 3,000 s
     fresh_start(48'd3000, 64'd700_000);
     ticks_before = ticks;
@@ -1375,6 +1375,13 @@ module tb_time_gate #(
     edge_ccts.push_back(cct);
   endtask
 
+  // Latest pending change time of the lists
+  function automatic longint last_change(int lists[16]);
+    longint latest = 0;
+    foreach (lists[k]) if (models[lists[k]].pend_to > latest) latest = models[lists[k]].pend_to;
+    return latest;
+  endfunction
+
   task automatic edge_step(bit neg, longint ns, int lists[16]);
     longint exact_now;
     longint latest = 0;
@@ -1406,16 +1413,10 @@ module tb_time_gate #(
     int step_shift[8] = '{0, 0, 1, 3, -1, -3, 4, 2};
     longint base;
     longint t_req;
-    longint latest;
     int swaps_before;
     int steps_before;
     int changes;
 
-    gate_check = 1'b0;
-    for (int l = 0; l < NumLists; l++) begin
-      models[l] = new(l < NUM_NET_PORTS);
-      regen_due[l] = 1'b0;
-    end
     edge_ccts.delete();
 
     // Fresh start at 4,000 s, so every clock falls on 0, 3, 6 ... 21 mod 25 ns
@@ -1444,9 +1445,7 @@ module tb_time_gate #(
       else s = edge_list(l, 4, 3, 0, c == 0 || c % 2 == 1 ? 499 : 498, l == 7 ? 80 : 50);
       edge_swap(l, 2, port ? port_first[c] : stream_first[c], c == 1, 0, s);
     end
-    latest = 0;
-    foreach (lists[k]) if (models[lists[k]].pend_to > latest) latest = models[lists[k]].pend_to;
-    run_until(latest + 64'd5000);
+    run_until(last_change(lists) + 64'd5000);
 
     // Second swap, to lists that the steps restart next to their hold entry
     foreach (lists[k]) begin
@@ -1460,9 +1459,7 @@ module tb_time_gate #(
                 second_phase[c], s);
       edge_shift[l] = c == 1 ? 0 : step_shift[c];
     end
-    latest = 0;
-    foreach (lists[k]) if (models[lists[k]].pend_to > latest) latest = models[lists[k]].pend_to;
-    run_until(latest + 64'd5000);
+    run_until(last_change(lists) + 64'd5000);
 
     // Steps of 750 mod 1,000 ns move each hold entry onto its list's restart
     edge_step(1'b0, 64'd1_234_750, lists);
