@@ -420,10 +420,7 @@ module tb_commit;
     if (enq_ready_i) begin
       frames[s][k].issued = 1'b1;
       yellow_enqueued += int'(f.yellow);
-      if (frames[s][k].budgeted) begin
-        preempt_copies -= $countones(f.res.dest);
-        frames[s][k].budgeted = 1'b0;
-      end
+      release_budget(s, k);
       answer_mask = chance(p_refuse) ? '0 : (f.res.dest & NUM_PORTS'($urandom));
       frames[s][k].mask = answer_mask;
       answer_due = 1'b1;
@@ -562,15 +559,20 @@ module tb_commit;
     taken[s]++;
   endtask
 
+  // A frame's copies leave the preemptable budget once
+  task automatic release_budget(int s, int k);
+    if (frames[s][k].budgeted) begin
+      preempt_copies -= $countones(frames[s][k].res.dest);
+      frames[s][k].budgeted = 1'b0;
+    end
+  endtask
+
   // The preemptable frames between the arbiter and the end of the frame
   // register. An enqueued frame leaves at its handshake and a discarded one
   // when its discard is pushed, one cycle before its retire pulse.
   task automatic check_budget();
     for (int s = 1; s < NUM_STREAMS; s += 2) begin
-      if (retire_o[s] && frames[s].size() != 0 && frames[s][0].budgeted) begin
-        preempt_copies -= $countones(frames[s][0].res.dest);
-        frames[s][0].budgeted = 1'b0;
-      end
+      if (retire_o[s] && frames[s].size() != 0) release_budget(s, 0);
     end
     check(preempt_copies >= 0, "preemptable copy count below zero");
     check(dut.preempt_open == (preempt_copies < PreemptCopyBudget), $sformatf(
