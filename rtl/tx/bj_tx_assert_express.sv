@@ -8,7 +8,7 @@ module bj_tx_assert_express
 (
     input logic                        clk_i,
     input logic                        rst_ni,
-    input logic                        exp_eligible_o,
+    input logic                        exp_eligible_i,
     input logic      [  NUM_SIDES-1:0] start_i,
     input bj_class_t [  NUM_SIDES-1:0] start_class_i,
     input bj_desc_t  [NUM_CLASSES-1:0] front_desc_i,
@@ -19,7 +19,7 @@ module bj_tx_assert_express
   localparam int Bound = 8;
   localparam int WaitW = 4;
 
-  // Cycles from the first cycle of exp_eligible_o to the first beat. A
+  // Cycles from the first cycle of exp_eligible_i to the first beat. A
   // cut-through frame is left out, because its first beat also waits for
   // the lead of its ingress.
   logic wait_active_q;
@@ -28,7 +28,7 @@ module bj_tx_assert_express
   logic [WaitW-1:0] wait_cycles;
   logic cut;
 
-  assign wait_active = wait_active_q || exp_eligible_o;
+  assign wait_active = wait_active_q || exp_eligible_i;
   assign wait_cycles = wait_active_q ? wait_q : '0;
   assign cut = start_i[SIDE_EXP] ? front_desc_i[start_class_i[SIDE_EXP]].cut
       : side_desc_i[SIDE_EXP].cut;
@@ -52,7 +52,7 @@ endmodule
 bind bj_tx_port bj_tx_assert_express u_tx_assert_express (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .exp_eligible_o(exp_eligible_o),
+    .exp_eligible_i(exp_eligible_o),
     .start_i       (start),
     .start_class_i (start_class),
     .front_desc_i  (front_desc),
