@@ -113,17 +113,23 @@ coverage: $(COV_BUILD)/tests.txt
 
 # Planted faults, each applied to a copy and run against its catching test
 mutants:
-	JOBS=$$(( $(JOBS) / 2 > 0 ? $(JOBS) / 2 : 1 )) BUILD=$(BUILD) dv/mutants/run.sh
+	JOBS=$$(( $(JOBS) * 3 / 4 > 0 ? $(JOBS) * 3 / 4 : 1 )) BUILD=$(BUILD) dv/mutants/run.sh
 
 # Proofs, one SymbiYosys file each and one make job each, so that -j runs
-# them side by side; an undecided proof fails like a false one
+# them side by side. SymbiYosys is kept off make's job server: as a client it
+# waits for tokens that the proofs beside it hold, and -j then deadlocks. A
+# proof that is false, undecided or past FORMAL_TIMEOUT seconds fails.
 FORMAL_JOBS ?= $(basename $(notdir $(wildcard dv/formal/*.sby)))
-formal: $(addprefix formal-,$(FORMAL_JOBS))
+FORMAL_TIMEOUT ?= 2400
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS))
+.PHONY: $(FORMAL_TARGETS)
+formal: $(FORMAL_TARGETS)
 
-formal-%:
+$(FORMAL_TARGETS): formal-%:
 	@mkdir -p $(BUILD)/formal
 	@rm -rf $(abspath $(BUILD))/formal/$*
-	@if (cd dv/formal && TMPDIR=/tmp sby -f -d $(abspath $(BUILD))/formal/$* $*.sby > /dev/null 2>&1) && \
+	@if (cd dv/formal && env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp \
+	       timeout $(FORMAL_TIMEOUT) sby -f -d $(abspath $(BUILD))/formal/$* $*.sby > /dev/null 2>&1) && \
 	   grep -q 'DONE (PASS' $(BUILD)/formal/$*/logfile.txt; then echo "formal: $* proved"; \
 	else echo "formal: $* FAILED ($(BUILD)/formal/$*/logfile.txt)"; exit 1; fi
 

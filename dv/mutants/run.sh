@@ -70,8 +70,11 @@ PY
   fi
   # Unoptimized C++ builds in about 40 % less processor time than the suite's
   # -O1 and runs a unit testbench about twice as slow, which is the quicker
-  # choice for a build that runs one seed
-  if ! make -s -C "$dir" BUILD=build JOBS=2 SIM_OPT=-O0 "$bin" > "$dir/build.txt" 2>&1; then
+  # choice for a build that runs one seed; the gate engine's benches run for
+  # minutes, so they keep -O1
+  opt=-O0
+  [[ " $SLOW_TBS " == *" $tb "* ]] && opt=-O1
+  if ! make -s -C "$dir" BUILD=build JOBS=2 SIM_OPT=$opt "$bin" > "$dir/build.txt" 2>&1; then
     echo "$id nobuild"
     return
   fi
@@ -89,9 +92,16 @@ PY
 }
 export -f run_one
 export WORK=$work
+# Benches that run for minutes: their rows start first, so that the last rows
+# to finish are short ones
+export SLOW_TBS="tb_time_gate tb_gate_dense"
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
   [ "$units" = "  " ] || [[ "$units" == *" $unit "* ]] || continue
+  slow=1
+  [[ " $SLOW_TBS " == *" ${test%%:*} "* ]] && slow=0
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$slow" "$id" "$file" "$line" "$old" "$new" "$test"
+done | sort -s -t$'\t' -k1,1 | while IFS=$'\t' read -r slow id file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort > "$work/results.txt"
 
