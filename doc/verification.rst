@@ -907,7 +907,11 @@ and runs that test with seed 1.
 The copies are built without C++ optimization, which takes about 40 % less
 processor time than the suite's ``-O1`` and runs a unit testbench about twice
 as slow (``tb_commit``: 52 against 87 processor seconds to build, 7.5 against
-3.8 to run). A failed check, an assertion or the testbench's cycle watchdog
+3.8 to run). The gate engine's ``tb_time_gate`` and ``tb_gate_dense`` are the
+exception. Their runs took 4 to 12 minutes each at ``-O0``, so their copies
+keep ``-O1``, and their rows start first so that the table does not end on
+one of them. The target runs three quarters of ``JOBS`` copies at a time,
+because each build takes two jobs and each run one. A failed check, an assertion or the testbench's cycle watchdog
 kills a fault. A run that hits the 1,800-second limit is reported as out of
 time and fails the target, as does a row that does not build. The target ends
 with one line of counts over the whole table.
@@ -1191,7 +1195,12 @@ do, and states its properties as immediate assertions, because Yosys takes
 no SVA sequences. Every job runs two engines: ABC's PDR, which proves, and a
 k-induction engine whose base case finds short counterexamples. A job passes
 only when the log says the proof is done and passed, so a time-out or an
-error fails the target.
+error fails the target. Each job is a make target of its own
+(``make formal-cell_free``), with a limit of ``FORMAL_TIMEOUT`` seconds (2,400
+by default). SymbiYosys is started without make's job server, because as a
+client of it each proof waits for tokens that the proofs beside it hold, and
+under ``make -j6`` six proofs then waited for each other until CI stopped
+them.
 
 .. list-table::
    :header-rows: 1
