@@ -1197,10 +1197,10 @@ k-induction engine whose base case finds short counterexamples. A job passes
 only when the log says the proof is done and passed, so a time-out or an
 error fails the target. Each job is a make target of its own
 (``make formal-cell_free``), with a limit of ``FORMAL_TIMEOUT`` seconds (2,400
-by default). SymbiYosys is started without make's job server, because as a
-client of it each proof waits for tokens that the proofs beside it hold, and
-under ``make -j6`` six proofs then waited for each other until CI stopped
-them.
+by default). SymbiYosys is started without make's job server. As a client of
+it a proof can wait for tokens that the proofs beside it hold, and in one CI
+run under ``make -j6`` six proofs that take minutes here were still running
+when CI stopped them two hours later.
 
 .. list-table::
    :header-rows: 1
