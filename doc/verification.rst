@@ -1285,6 +1285,20 @@ error fails the target.
        accepts only destinations it asked for and flags a tail drop for each
        other one, and each queue's frame count equals the copies accepted
        less the copies popped.
+   * - ``tx_express_select``
+     - ``bj_tx_select``, free inputs, with a side open when it is idle or
+       down to its last beat
+     - The selection's express eligibility is high exactly when the express
+       side starts a frame from an idle side, and the frame's class is staged
+       and express. The preemptable side, the hold and the preemption status
+       are free.
+   * - ``tx_express``
+     - ``bj_tx_fetch`` into ``bj_tx_editor`` of the express side, stored
+       frames of 64 to 9,216 octets with every edit, free payload and MAC
+       ready
+     - The first beat is offered within 4 cycles of the first cycle of
+       ``exp_eligible_o``, counted as ``bj_tx_assert_express`` counts, and
+       never without such a cycle.
 
 The three cell jobs make up the cell ownership proof of the buffer manager at
 32 cells, and they meet at the free lists. Each harness keeps a map with the
@@ -1388,6 +1402,18 @@ the tree), and each failed there.
      - A lane reads the row of cell 0 as well, so cell 2 comes back from
        the chain a second time
      - Fails in the base case at step 4
+   * - ``tx_express_select``
+     - The express side also waits out the hold request
+     - Fails in the base case at step 1
+   * - ``tx_express``
+     - The bound of the harness lowered to 3 cycles
+     - Fails in the base case at step 4
+   * - ``tx_express``
+     - The fetcher no longer passes a row on in the cycle it arrives, so the
+       first beat comes one cycle later
+     - Fails in the base case at step 3, on the invariant that places the
+       first beat. A bounded run without the invariants fails on the bound
+       at step 5.
 
 The ``fwd_arbiter`` bounds are exact. With ``BJ_FV_TIGHT_EXPRESS`` the
 express bound is 12 and with ``BJ_FV_TIGHT_PREEMPT`` the preemptable bound
@@ -1410,23 +1436,49 @@ needs the pending return of every queue, and the harness sees neither at the
 ports. They are checked by
 simulation only (``bj_cq_assert`` and the unit's own ``PopInOrder``), as are
 the ownership of a cell outside the buffer manager (in the receive contexts,
-commit and the queues), the express delay bound and the gate engine's
-cycle-boundary rule.
+commit and the queues) and the gate engine's cycle-boundary rule.
 
-For the express bound we ran a harness of ``bj_tx_select`` and
-``bj_tx_adapter`` of a network port with ``BJ_FORMAL``. It drives
-``exp_eligible_o`` as ``bj_tx_port`` does and leaves gates, fit, credit,
-hold, preemption status and MAC ready free. Bank reads are answered
-``RD_LAT`` cycles after a grant, which comes within 17 cycles for an urgent
-read and 35 otherwise, with rows of a legal octet count, and queue heads hold
-until popped. PDR had not decided it after 25 minutes on the shared machine,
-and the base case of k-induction held to step 12. We then cut the traffic down step by step to stored,
-unedited frames of 64 octets with class 1 express and class 0 preemptable,
-so that every row the banks return is full and last. PDR still had not
-decided it after 9 minutes and kept adding flops to its abstraction (about
-3,300 of them), nor after 10 minutes on the adapter of the management port,
-which has no cut-through reader (about 4,500 flops). The harness is not in the tree, because a job that does not
-decide fails ``make formal``.
+The express bound (section "Prefetch and express delay" of
+``doc/interface.rst``) is proved in two parts that meet at the start of the
+express side. ``tx_express_select`` shows that the selection's part of
+``exp_eligible_o`` is high exactly in the cycles in which the express side
+starts a frame from an idle side, so no wait is spent in selection, whatever
+the preemptable side does. ``tx_express`` takes this as the start rule of its
+harness. A frame starts only while the side is idle or down to its last beat,
+and the harness forms ``exp_eligible_o`` from the start and the pending flag
+the way ``bj_tx_adapter`` does. The staging RAM copy of the side answers
+every fetch one cycle later, because ``bj_tx_stage`` grants every fetch and
+keeps one copy per side, and ``tx_select`` shows that a frame starts only
+from a staged class. The harness counts the wait as the checker does and
+proves that the first beat is offered within 4 cycles, which leaves 4 cycles
+of the 8 that the requirement allows. Row payload, timestamps, chain pointers
+and MAC ready are free inputs. Only the octet count and last flag of each row
+follow the frame (every row full but the last).
+
+Nothing on the preemptable side reaches this path. The express side has its
+own fetcher, editor and staging RAM copy, its first beat comes from the staged
+rows without a bank read, and the hold blocks only the preemptable editor.
+Cutting a preemptable frame at a fragment boundary is done by the MAC merge
+sublayer (section "Gates and hold" of ``doc/interface.rst``), so the fragment
+rules of 802.1Qbu are not a property of this core, and no job states them.
+The few adapter lines that form ``exp_eligible_o`` and a side's open state
+are modelled in the harnesses rather than proved, and so is the shape of the
+staged rows. ``bj_tx_assert_express`` checks the whole port in simulation.
+Cut-through frames are left out, as in the checker.
+
+To make the bound inductive, ``tx_express`` states where the first beat is in
+every cycle until it is offered (row read, shaping, CRC or FCS stage) and how
+far the wait count can have run by then. It also states that the fetcher's
+rows are numbered by the rows it has issued, each with its octet count and
+last flag, that the editor's body octets left match the raw octets left for
+each edit, and that nothing follows the last beat of a body. From these, a
+side that can take a start holds nothing of its previous frame but that
+frame's last beat. k-induction then proves the job at depth 8 in about 20 s
+(40 s of CPU time). Without the invariants the induction step fails on
+unreachable states, and PDR had not decided the harness after 18 minutes. A
+single harness of ``bj_tx_select`` and ``bj_tx_adapter`` had not been decided
+by PDR after 25 minutes, nor after 9 minutes with the traffic cut down to
+64-octet unedited frames.
 
 Coverage
 --------
