@@ -1292,6 +1292,12 @@ error fails the target.
        side starts a frame from an idle side, and the frame's class is staged
        and express. The preemptable side, the hold and the preemption status
        are free.
+   * - ``tx_stage``
+     - ``bj_tx_stage`` with ``BJ_FORMAL`` (2 classes), staging reads answered
+       once each in any order, fetches at free times
+     - Every fetch is granted in its cycle, and no row write reaches an entry
+       from the start of its frame until the side has fetched its last
+       staged row.
    * - ``tx_express``
      - ``bj_tx_fetch`` into ``bj_tx_editor`` of the express side, stored
        frames of 64 to 9,216 octets with every edit, free payload and MAC
@@ -1405,6 +1411,9 @@ the tree), and each failed there.
    * - ``tx_express_select``
      - The express side also waits out the hold request
      - Fails in the base case at step 1
+   * - ``tx_stage``
+     - A head is popped into an entry that is still locked for its fetch
+     - Fails in the base case at step 10
    * - ``tx_express``
      - The bound of the harness lowered to 3 cycles
      - Fails in the base case at step 4
@@ -1447,9 +1456,10 @@ the preemptable side does. ``tx_express`` takes this as the start rule of its
 harness. A frame starts only while the side is idle or down to its last beat,
 and the harness forms ``exp_eligible_o`` from the start and the pending flag
 the way ``bj_tx_adapter`` does. The staging RAM copy of the side answers
-every fetch one cycle later, because ``bj_tx_stage`` grants every fetch and
-keeps one copy per side, and ``tx_select`` shows that a frame starts only
-from a staged class. The harness counts the wait as the checker does and
+every fetch one cycle later with the rows staged before the start, because
+``tx_stage`` shows that every fetch is granted and that no write reaches the
+entry until it has been fetched, and ``tx_select`` shows that a frame starts
+only from a staged class. ``tx_stage`` is decided by PDR in about 70 s. The harness counts the wait as the checker does and
 proves that the first beat is offered within 4 cycles, which leaves 4 cycles
 of the 8 that the requirement allows. Row payload, timestamps, chain pointers
 and MAC ready are free inputs. Only the octet count and last flag of each row

@@ -1,0 +1,178 @@
+// Formal harness of the staging block (bj_tx_stage) with BJ_FORMAL (2
+// classes). The readers answer every staging read exactly once, in any order
+// and after any delay, and each side fetches the rows of a started frame at
+// times of its own choosing. No row write reaches an entry while a side is
+// still fetching it, so the rows a fetch reads are those written before the
+// start.
+
+module bj_fv_tx_stage
+  import bj_pkg::*;
+#(
+    localparam int TagW = CLASS_W + 2
+) (
+    input logic                                clk_i,
+    input logic                                rst_ni,
+    input logic                                init_done_i,
+    input logic         [NUM_CLASSES-1:0]      preempt_i,
+    input logic         [NUM_CLASSES-1:0]      head_valid_i,
+    input bj_desc_t     [NUM_CLASSES-1:0]      head_desc_i,
+    input logic         [  NUM_SIDES-1:0]      start_i,
+    input bj_class_t    [  NUM_SIDES-1:0]      start_class_i,
+    input logic         [  NUM_SIDES-1:0]      req_ready_i,
+    input logic         [  NUM_SIDES-1:0]      rsp_valid_i,
+    input logic         [  NUM_SIDES-1:0]      rsp_pick_i,
+    input bj_cell_row_t [  NUM_SIDES-1:0]      rsp_row_i,
+    input logic         [  NUM_SIDES-1:0]      fetch_go_i
+);
+
+  logic [NUM_CLASSES-1:0] pop;
+  logic [NUM_SIDES-1:0] req_valid;
+  bj_rd_req_t [NUM_SIDES-1:0] req;
+  logic [NUM_SIDES-1:0][TagW-1:0] req_tag;
+  logic [NUM_SIDES-1:0] rsp_valid;
+  logic [NUM_SIDES-1:0][TagW-1:0] rsp_tag;
+  logic [NUM_SIDES-1:0] fetch_valid;
+  logic [NUM_SIDES-1:0][TagW-1:0] fetch_tag;
+  logic [NUM_SIDES-1:0] fetch_done;
+  logic [NUM_SIDES-1:0] fetch_grant;
+  bj_cell_row_t [NUM_SIDES-1:0] fetch_row;
+  logic [NUM_CLASSES-1:0] staged;
+  logic [NUM_CLASSES-1:0] held;
+  logic [NUM_CLASSES-1:0] front;
+  bj_desc_t [NUM_CLASSES-1:0] front_desc;
+  bj_cell_t [NUM_CLASSES-1:0] front_next1;
+  bj_cell_t [NUM_CLASSES-1:0] front_next2;
+
+  bj_tx_stage u_dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .init_done_i  (init_done_i),
+      .preempt_i    (preempt_i),
+      .head_valid_i (head_valid_i),
+      .head_desc_i  (head_desc_i),
+      .pop_o        (pop),
+      .start_i      (start_i),
+      .start_class_i(start_class_i),
+      .req_valid_o  (req_valid),
+      .req_ready_i  (req_ready_i),
+      .req_o        (req),
+      .req_tag_o    (req_tag),
+      .rsp_valid_i  (rsp_valid),
+      .rsp_tag_i    (rsp_tag),
+      .rsp_row_i    (rsp_row_i),
+      .fetch_valid_i(fetch_valid),
+      .fetch_tag_i  (fetch_tag),
+      .fetch_done_i (fetch_done),
+      .fetch_grant_o(fetch_grant),
+      .fetch_row_o  (fetch_row),
+      .staged_o     (staged),
+      .held_o       (held),
+      .front_o      (front),
+      .front_desc_o (front_desc),
+      .front_next1_o(front_next1),
+      .front_next2_o(front_next2)
+  );
+
+  logic started_q = 1'b0;
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+  always_comb assume (rst_ni == started_q);
+
+  // Staging reads in flight, two at most per side
+  logic [NUM_SIDES-1:0][1:0] out_valid_q;
+  logic [NUM_SIDES-1:0][1:0][TagW-1:0] out_tag_q;
+  logic [NUM_SIDES-1:0] req_fire;
+  logic [NUM_SIDES-1:0] put;
+
+  for (genvar s = 0; s < NUM_SIDES; s++) begin : g_side
+    assign req_fire[s] = req_valid[s] && req_ready_i[s];
+    assign put[s] = out_valid_q[s][0];
+    assign rsp_valid[s] = rsp_valid_i[s] && out_valid_q[s][rsp_pick_i[s]];
+    assign rsp_tag[s] = out_tag_q[s][rsp_pick_i[s]];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_valid_q[s] <= '0;
+        out_tag_q[s] <= '0;
+      end else begin
+        if (rsp_valid[s]) out_valid_q[s][rsp_pick_i[s]] <= 1'b0;
+        if (req_fire[s]) begin
+          out_valid_q[s][put[s]] <= 1'b1;
+          out_tag_q[s][put[s]] <= req_tag[s];
+        end
+      end
+    end
+  end
+
+  // Fetches of each side, from the start cycle on
+  logic [NUM_SIDES-1:0] fetch_active_q;
+  bj_class_t [NUM_SIDES-1:0] fetch_class_q;
+  logic [NUM_SIDES-1:0] fetch_entry_q;
+  logic [NUM_SIDES-1:0] fetch_cell_q;
+  logic [NUM_SIDES-1:0] fetch_two_q;
+  logic [NUM_SIDES-1:0] fetch_on;
+  bj_class_t [NUM_SIDES-1:0] fetch_class;
+  logic [NUM_SIDES-1:0] fetch_entry;
+  logic [NUM_SIDES-1:0] fetch_cell;
+  logic [NUM_SIDES-1:0] fetch_two;
+  logic [NUM_SIDES-1:0] start_stored;
+
+  for (genvar s = 0; s < NUM_SIDES; s++) begin : g_fetch
+    assign start_stored[s] = start_i[s] && !front_desc[start_class_i[s]].cut;
+    assign fetch_on[s] = fetch_active_q[s] || start_stored[s];
+    assign fetch_class[s] = fetch_active_q[s] ? fetch_class_q[s] : start_class_i[s];
+    assign fetch_entry[s] = fetch_active_q[s] ? fetch_entry_q[s] : front[start_class_i[s]];
+    assign fetch_cell[s] = fetch_active_q[s] ? fetch_cell_q[s] : 1'b0;
+    assign fetch_two[s] = fetch_active_q[s] ? fetch_two_q[s]
+        : front_desc[start_class_i[s]].cells > FRAME_CELLS_W'(1);
+    assign fetch_valid[s] = fetch_on[s] && fetch_go_i[s];
+    assign fetch_tag[s] = {fetch_class[s], fetch_entry[s], fetch_cell[s]};
+    assign fetch_done[s] = fetch_cell[s] || !fetch_two[s];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fetch_active_q[s] <= 1'b0;
+        fetch_class_q[s] <= '0;
+        fetch_entry_q[s] <= 1'b0;
+        fetch_cell_q[s] <= 1'b0;
+        fetch_two_q[s] <= 1'b0;
+      end else begin
+        fetch_active_q[s] <= fetch_on[s] && !(fetch_valid[s] && fetch_done[s]);
+        fetch_class_q[s] <= fetch_class[s];
+        fetch_entry_q[s] <= fetch_entry[s];
+        fetch_two_q[s] <= fetch_two[s];
+        fetch_cell_q[s] <= fetch_valid[s] ? 1'b1 : fetch_cell[s];
+      end
+    end
+  end
+
+  // Starts as selection makes them: staged, on the class's own side, one
+  // class per side, and only once the side has fetched its last frame
+  always_comb begin
+    if (rst_ni) begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (start_i[s]) begin
+          assume (init_done_i && staged[start_class_i[s]]);
+          assume (32'(preempt_i[start_class_i[s]]) == s);
+          assume (32'(start_class_i[s]) < NUM_CLASSES);
+          assume (!fetch_active_q[s]);
+        end
+      end
+      assume (!(start_i[SIDE_EXP] && start_i[SIDE_PRE]
+                && start_class_i[SIDE_EXP] == start_class_i[SIDE_PRE]));
+    end
+  end
+
+  // Rows stay put while a side fetches them
+  always_comb begin
+    if (rst_ni) begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (fetch_on[s]) begin
+          assert (!(u_dut.ram_we && u_dut.write_class == fetch_class[s]
+                    && u_dut.write_entry == fetch_entry[s]));
+          assert (fetch_grant[s] == fetch_valid[s]);
+        end
+      end
+    end
+  end
+
+endmodule
