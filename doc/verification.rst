@@ -1413,7 +1413,9 @@ the tree), and each failed there.
      - Fails in the base case at step 1
    * - ``tx_stage``
      - A head is popped into an entry that is still locked for its fetch
-     - Fails in the base case at step 10
+     - Fails in the base case at step 10, on the invariant that a locked
+       entry holds no head. Without its invariants the harness fails on the
+       row write at step 10.
    * - ``tx_express``
      - The bound of the harness lowered to 3 cycles
      - Fails in the base case at step 4
@@ -1459,7 +1461,9 @@ the way ``bj_tx_adapter`` does. The staging RAM copy of the side answers
 every fetch one cycle later with the rows staged before the start, because
 ``tx_stage`` shows that every fetch is granted and that no write reaches the
 entry until it has been fetched, and ``tx_select`` shows that a frame starts
-only from a staged class. ``tx_stage`` is decided by PDR in about 70 s. The harness counts the wait as the checker does and
+only from a staged class. The ``tx_stage`` harness counts the rows in flight for every entry, in the
+readers and in the write FIFOs, and with that count k-induction decides it in
+about 35 s. The harness counts the wait as the checker does and
 proves that the first beat is offered within 4 cycles, which leaves 4 cycles
 of the 8 that the requirement allows. Row payload, timestamps, chain pointers
 and MAC ready are free inputs. Only the octet count and last flag of each row

@@ -175,4 +175,83 @@ module bj_fv_tx_stage
     end
   end
 
+  // Rows in flight per entry, in the harness or in a side's write FIFO. The
+  // invariants below hold in every reachable state and let k-induction close.
+  localparam int FifoW = TagW + $bits(bj_cell_row_t);
+
+  logic [NUM_CLASSES-1:0][1:0][2:0] flying;
+  logic [NUM_SIDES-1:0][2:0] side_flying;
+  logic [NUM_SIDES-1:0][1:0] fifo_count;
+  logic [NUM_SIDES-1:0][1:0][TagW-1:0] fifo_tag;
+
+  // Write FIFO contents, oldest first
+  for (genvar s = 0; s < NUM_SIDES; s++) begin : g_view
+    logic read_ptr;
+    assign read_ptr = u_dut.g_write[s].u_write_fifo.rd_ptr_q;
+    always_comb begin
+      if (rst_ni) begin
+        assert (u_dut.g_write[s].u_write_fifo.wr_ptr_q
+                == (read_ptr ^ u_dut.g_write[s].u_write_fifo.count_q[0]));
+      end
+    end
+    assign fifo_count[s] = u_dut.g_write[s].u_write_fifo.count_q;
+    assign fifo_tag[s][0] = u_dut.g_write[s].u_write_fifo.slot_q[read_ptr][FifoW-1-:TagW];
+    assign fifo_tag[s][1] = u_dut.g_write[s].u_write_fifo.slot_q[!read_ptr][FifoW-1-:TagW];
+  end
+
+  always_comb begin
+    flying = '0;
+    side_flying = '0;
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (out_valid_q[s][k]) begin
+          flying[out_tag_q[s][k][TagW-1:2]][out_tag_q[s][k][1]] += 3'd1;
+          side_flying[s] += 3'd1;
+        end
+        if (32'(fifo_count[s]) > k) begin
+          flying[fifo_tag[s][k][TagW-1:2]]
+                [fifo_tag[s][k][1]] += 3'd1;
+          side_flying[s] += 3'd1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        assert (3'(u_dut.inflight_q[s]) == side_flying[s]);
+        assert (32'(fifo_count[s]) <= 2);
+        for (int k = 0; k < 2; k++) begin
+          if (out_valid_q[s][k]) assert (32'(out_tag_q[s][k][TagW-1:2]) < NUM_CLASSES);
+          if (32'(fifo_count[s]) > k) begin
+            assert (32'(fifo_tag[s][k][TagW-1:2]) < NUM_CLASSES);
+          end
+        end
+        if (fetch_active_q[s]) begin
+          assert (32'(fetch_class_q[s]) < NUM_CLASSES);
+          assert (u_dut.lock_q[fetch_class_q[s]][fetch_entry_q[s]]);
+          assert (!(fetch_active_q[1-s] && fetch_class_q[1-s] == fetch_class_q[s]
+                    && fetch_entry_q[1-s] == fetch_entry_q[s]));
+          assert (fetch_two_q[s] || !fetch_cell_q[s]);
+        end
+      end
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        for (int e = 0; e < 2; e++) begin
+          assert (3'(u_dut.issued_q[c][e]) == 3'(u_dut.written_q[c][e]) + flying[c][e]);
+          assert (!(u_dut.lock_q[c][e] && u_dut.valid_q[c][e]));
+          assert (u_dut.issued_q[c][e] <= 2'd2);
+          if (u_dut.valid_q[c][e]) assert (u_dut.issued_q[c][e] <= u_dut.need[c][e]);
+          if (!u_dut.valid_q[c][e]) assert (flying[c][e] == '0);
+          if (u_dut.lock_q[c][e]) begin
+            assert (fetch_active_q[SIDE_EXP] && fetch_class_q[SIDE_EXP] == CLASS_W'(c)
+                    && fetch_entry_q[SIDE_EXP] == 1'(e)
+                    || fetch_active_q[SIDE_PRE] && fetch_class_q[SIDE_PRE] == CLASS_W'(c)
+                    && fetch_entry_q[SIDE_PRE] == 1'(e));
+          end
+        end
+      end
+    end
+  end
+
 endmodule
