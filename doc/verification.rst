@@ -1478,7 +1478,9 @@ rules of 802.1Qbu are not a property of this core, and no job states them.
 The few adapter lines that form ``exp_eligible_o`` and a side's open state
 are modelled in the harnesses rather than proved, and so is the shape of the
 staged rows. ``bj_tx_assert_express`` checks the whole port in simulation.
-Cut-through frames are left out, as in the checker.
+Cut-through frames are left out, as in the checker, and the harness has no
+cut-through reader, so a stored frame that starts at the tail of a
+cut-through frame is covered by simulation only.
 
 To make the bound inductive, ``tx_express`` states where the first beat is in
 every cycle until it is offered (row read, shaping, CRC or FCS stage) and how
@@ -1487,7 +1489,7 @@ rows are numbered by the rows it has issued, each with its octet count and
 last flag, that the editor's body octets left match the raw octets left for
 each edit, and that nothing follows the last beat of a body. From these, a
 side that can take a start holds nothing of its previous frame but that
-frame's last beat. k-induction then proves the job at depth 8 in about 20 s
+frame's last beat. k-induction then proves the job at depth 8 in about 30 s
 (40 s of CPU time). Without the invariants the induction step fails on
 unreachable states, and PDR had not decided the harness after 18 minutes. A
 single harness of ``bj_tx_select`` and ``bj_tx_adapter`` had not been decided

@@ -222,7 +222,8 @@ module bj_fv_tx_express
   logic [LEN_W-1:0] body_left;
 
   always_comb begin
-    if (u_fetch.cur_valid_q) raw_used = LEN_W'({cur_index, 6'b0}) + LEN_W'({u_fetch.cur_beat_q, 4'b0});
+    if (u_fetch.cur_valid_q)
+      raw_used = LEN_W'({cur_index, 6'b0}) + LEN_W'({u_fetch.cur_beat_q, 4'b0});
     else if (held_rows == cells_q) raw_used = len_q;
     else raw_used = LEN_W'({held_rows, 6'b0});
     case (u_editor.edit_q)
@@ -276,9 +277,12 @@ module bj_fv_tx_express
       assert (!(u_editor.c_valid_q && u_editor.c_first_q) || !u_editor.c_beat_q.last);
       assert (!(u_editor.s1_valid_q && u_editor.s1_first_q) || !u_editor.s1_beat_q.last);
       assert (!at_read || u_fetch.source_q == FRAME_CELLS_W'(1) && raw_used == '0);
-      assert (!(pending_q && at_shape) || raw_used <= LEN_W'(16) && u_fetch.source_q <= FRAME_CELLS_W'(2));
-      assert (!(pending_q && at_crc) || raw_used <= LEN_W'(32) && u_fetch.source_q <= FRAME_CELLS_W'(2));
-      assert (!(pending_q && at_out) || raw_used <= LEN_W'(48) && u_fetch.source_q <= FRAME_CELLS_W'(2));
+      if (pending_q && (at_shape || at_crc || at_out)) begin
+        assert (u_fetch.source_q <= FRAME_CELLS_W'(2));
+      end
+      assert (!(pending_q && at_shape) || raw_used <= LEN_W'(16));
+      assert (!(pending_q && at_crc) || raw_used <= LEN_W'(32));
+      assert (!(pending_q && at_out) || raw_used <= LEN_W'(48));
       assert (!(at_read && wait_active_q) || wait_q <= WaitW'(1) && !prev);
       assert (!(at_shape && wait_active_q) || wait_q <= WaitW'(2) && !prev);
       assert (!(at_crc && wait_active_q) || wait_q <= WaitW'(3) && !prev);
@@ -293,7 +297,9 @@ module bj_fv_tx_express
       // Frame of a legal length, and the body left in step with the raw
       // octets left
       assert (cells_q == FRAME_CELLS_W'((len_q + LEN_W'(CELL_OCTETS - 1)) >> 6));
-      assert (len_q == '0 || len_q >= LEN_W'(MIN_FRAME_OCTETS) && len_q <= LEN_W'(MAX_FRAME_OCTETS));
+      if (len_q != '0) begin
+        assert (len_q >= LEN_W'(MIN_FRAME_OCTETS) && len_q <= LEN_W'(MAX_FRAME_OCTETS));
+      end
       if (busy_q) assert (len_q != '0);
       if (busy_q && u_editor.edited) assert (u_editor.rem_q == body_left);
       assert (!u_editor.ct_q);
@@ -302,7 +308,8 @@ module bj_fv_tx_express
       assert (u_fetch.cells_q == cells_q);
       assert (u_fetch.source_q <= cells_q);
       assert (u_fetch.active_q == (u_fetch.source_q < cells_q));
-      assert (taken_q == (u_fetch.source_q < FRAME_CELLS_W'(2) ? FRAME_CELLS_W'(2) : u_fetch.source_q));
+      if (u_fetch.source_q < FRAME_CELLS_W'(2)) assert (taken_q == FRAME_CELLS_W'(2));
+      else assert (taken_q == u_fetch.source_q);
       if (u_fetch.pend_q) begin
         assert (FRAME_CELLS_W'(stage_cell_q) + 1'b1 == u_fetch.source_q);
         assert (u_fetch.pend_first_q == !stage_cell_q);
@@ -340,7 +347,9 @@ module bj_fv_tx_express
       end
       if (u_editor.s1_valid_q) assert (u_editor.s1_edited_q == u_editor.edited);
       if (u_editor.c_valid_q) assert (u_editor.c_edited_q == u_editor.edited);
-      if (prev) assert (u_editor.out_valid_q && u_editor.out_beat_q.last && !u_editor.spill_valid_q);
+      if (prev) begin
+        assert (u_editor.out_valid_q && u_editor.out_beat_q.last && !u_editor.spill_valid_q);
+      end
 
       // A side that is idle or down to its last beat can take a start
       if (!busy_q || tail) begin
