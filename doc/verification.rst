@@ -1450,24 +1450,25 @@ the ownership of a cell outside the buffer manager (in the receive contexts,
 commit and the queues) and the gate engine's cycle-boundary rule.
 
 The express bound (section "Prefetch and express delay" of
-``doc/interface.rst``) is proved in two parts that meet at the start of the
+``doc/interface.rst``) is proved in three jobs that meet at the start of the
 express side. ``tx_express_select`` shows that the selection's part of
 ``exp_eligible_o`` is high exactly in the cycles in which the express side
 starts a frame from an idle side, so no wait is spent in selection, whatever
-the preemptable side does. ``tx_express`` takes this as the start rule of its
-harness. A frame starts only while the side is idle or down to its last beat,
-and the harness forms ``exp_eligible_o`` from the start and the pending flag
-the way ``bj_tx_adapter`` does. The staging RAM copy of the side answers
-every fetch one cycle later with the rows staged before the start, because
-``tx_stage`` shows that every fetch is granted and that no write reaches the
-entry until it has been fetched, and ``tx_select`` shows that a frame starts
-only from a staged class. The ``tx_stage`` harness counts the rows in flight for every entry, in the
-readers and in the write FIFOs, and with that count k-induction decides it in
-about 35 s. The harness counts the wait as the checker does and
-proves that the first beat is offered within 4 cycles, which leaves 4 cycles
-of the 8 that the requirement allows. Row payload, timestamps, chain pointers
-and MAC ready are free inputs. Only the octet count and last flag of each row
-follow the frame (every row full but the last).
+the preemptable side does. ``tx_stage`` shows that every fetch is granted in
+its cycle and that no row write reaches an entry until the side has fetched
+it, so the staging RAM copy answers each fetch one cycle later with the rows
+staged before the start (``tx_select`` already shows that a frame starts
+only from a staged class). Its harness counts the rows in flight for every
+entry, in the readers and in the write FIFOs, and with that count
+k-induction decides it in about 35 s. ``tx_express`` takes both as the rules
+of its harness. A frame starts only while the side is idle or down to its
+last beat, each fetch is answered one cycle later, and ``exp_eligible_o`` is
+formed from the start and the pending flag the way ``bj_tx_adapter`` does.
+The harness counts the wait as the checker does and proves that the first
+beat is offered within 4 cycles, which leaves 4 of the 8 cycles that the
+requirement allows. Row payload, timestamps, chain pointers and MAC ready are
+free inputs. Only the octet count and last flag of each row follow the frame
+(every row full but the last).
 
 Nothing on the preemptable side reaches this path. The express side has its
 own fetcher, editor and staging RAM copy, its first beat comes from the staged
@@ -1478,8 +1479,8 @@ rules of 802.1Qbu are not a property of this core, and no job states them.
 The few adapter lines that form ``exp_eligible_o`` and a side's open state
 are modelled in the harnesses rather than proved, and so is the shape of the
 staged rows. ``bj_tx_assert_express`` checks the whole port in simulation.
-Cut-through frames are left out, as in the checker, and the harness has no
-cut-through reader, so a stored frame that starts at the tail of a
+Cut-through frames are left out, as in the checker, and the ``tx_express``
+harness has no cut-through reader, so a stored frame that starts at the tail of a
 cut-through frame is covered by simulation only.
 
 To make the bound inductive, ``tx_express`` states where the first beat is in
