@@ -3,7 +3,9 @@
 // is always an empty placeholder, so a link writes one whole row and never
 // reads back the previous one. A cut-through copy sits in the cache without
 // an entry of its own. The cache loads from the refill row or the enqueue
-// copy, two buses shared by all queues, and keeps no class or cut flag.
+// copy, two buses shared by all queues, and keeps no class or cut flag. An
+// accepted copy enters the counts one cycle late and is added back at the
+// count outputs, so the accept decision drives only a flop.
 
 `include "bj_assert.svh"
 
@@ -17,7 +19,7 @@ module bj_qm_queue
     input  logic                         rst_ni,
     // Enqueue check
     input  logic                         accept_i,
-    input  logic     [FRAME_CELLS_W-1:0] accept_cells_i,
+    input  logic     [FRAME_CELLS_W-1:0] added_cells_i,
     // Link of one copy behind the tail
     input  logic                         link_i,
     input  logic     [   DESC_IDX_W-1:0] link_entry_i,
@@ -58,6 +60,9 @@ module bj_qm_queue
   logic cache_owned_q, cache_owned_d;
   logic reading_q, reading_d;
   logic return_valid_q, return_valid_d;
+  logic added_q;
+  logic [DESC_CNT_W-1:0] frames;
+  logic [CELL_CNT_W-1:0] cells;
   logic pop;
   logic in_ram;
   logic link_cache;
@@ -135,11 +140,15 @@ module bj_qm_queue
         ({$bits(bj_desc_t){cache_hold}} & cache_desc_q);
   end
 
+  // Counts. The copy accepted in the previous cycle (added_q) is not yet in
+  // frames_q and cells_q, and added_cells_i holds its cells for this cycle
+  // only. The pop arrives late and only selects between two sums.
+  assign frames = frames_q + DESC_CNT_W'(added_q);
+  assign cells  = added_q ? cells_q + CELL_CNT_W'(added_cells_i) : cells_q;
+
   always_comb begin
-    frames_d = frames_q + DESC_CNT_W'(accept_i) - DESC_CNT_W'(pop);
-    cells_d  = cells_q;
-    if (accept_i) cells_d = cells_d + CELL_CNT_W'(accept_cells_i);
-    if (pop) cells_d = cells_d - CELL_CNT_W'(cache_desc_q.cells);
+    frames_d = pop ? frames - 1'b1 : frames;
+    cells_d  = pop ? cells - CELL_CNT_W'(cache_desc_q.cells) : cells;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -148,6 +157,7 @@ module bj_qm_queue
       tail_q <= DESC_IDX_W'(INIT_TAIL);
       frames_q <= '0;
       cells_q <= '0;
+      added_q <= 1'b0;
       cache_valid_q <= 1'b0;
       cache_entry_q <= '0;
       cache_owned_q <= 1'b0;
@@ -158,6 +168,7 @@ module bj_qm_queue
       tail_q <= tail_d;
       frames_q <= frames_d;
       cells_q <= cells_d;
+      added_q <= accept_i;
       cache_valid_q <= cache_valid_d;
       cache_entry_q <= cache_entry_d;
       cache_owned_q <= cache_owned_d;
@@ -178,8 +189,8 @@ module bj_qm_queue
   assign head_valid_o = cache_valid_q;
   assign head_entry_o = cache_entry_q;
   assign cut_held_o = cache_valid_q && !cache_owned_q;
-  assign frames_o = frames_q;
-  assign cells_o = cells_q;
+  assign frames_o = frames;
+  assign cells_o = cells;
 
   // The class is the queue's own, and only a cut-through copy is not owned
   always_comb begin
@@ -194,13 +205,14 @@ module bj_qm_queue
   `BJ_ASSERT(ReadingHasEntries, reading_q |-> in_ram)
   `BJ_ASSERT(ReturnOnlyWhenEmpty, return_valid_q |-> !cache_valid_q || !cache_owned_q)
   `BJ_ASSERT(PopFindsNoReturn, pop && cache_owned_q |-> !return_valid_q && !service_gnt_i && !fill_i)
-  `BJ_ASSERT(CutOnlyIntoEmpty, cut_i |-> !cache_valid_q && !in_ram && !reading_q && frames_q == '0)
+  `BJ_ASSERT(CutOnlyIntoEmpty, cut_i |-> !cache_valid_q && !in_ram && !reading_q && frames == '0)
   `BJ_ASSERT(CutAlone, cut_i |-> !link_i && !fill_i && !pop)
   `BJ_ASSERT(LinkNotToTail, link_i |-> link_entry_i != tail_q && link_entry_i != head_q)
-  `BJ_ASSERT(FramesNotNegative, pop |-> frames_q != '0)
-  `BJ_ASSERT(CellsNotNegative, pop |-> cells_q >= CELL_CNT_W'(cache_desc_q.cells))
-  `BJ_ASSERT(FramesCoverQueue, frames_q == '0 |-> !cache_valid_q && !in_ram)
-  `BJ_ASSERT(NoFrameOverflow, accept_i |-> frames_q != '1)
+  `BJ_ASSERT(FramesNotNegative, pop |-> frames != '0)
+  `BJ_ASSERT(CellsNotNegative, pop |-> cells >= CELL_CNT_W'(cache_desc_q.cells))
+  `BJ_ASSERT(FramesCoverQueue, frames == '0 |-> !cache_valid_q && !in_ram)
+  `BJ_ASSERT(NoFrameOverflow, accept_i |-> frames != '1)
+  `BJ_ASSERT(AddedCopyCounted, added_q |-> frames != '0)
   `BJ_ASSERT(LoadsApart, !(fill_i && enq_load))
   `BJ_ASSERT(ReturnEntryHeld, return_valid_q |-> !fill_i && !link_cache)
   `BJ_ASSERT(FillOwnClass, fill_i |-> fill_desc_i.qclass == bj_class_t'(CLASS) && !fill_desc_i.cut)

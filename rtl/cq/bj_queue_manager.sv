@@ -4,7 +4,9 @@
 // and the fanout, and the copies are then linked one per cycle. Copies of a
 // cut-through frame skip the linker and go into their empty queues' head
 // caches in the handshake cycle, without an entry. One shared read port
-// refills the head caches while the same grant returns a popped entry.
+// refills the head caches while the same grant returns a popped entry. The
+// accept set only loads flops, and each queue adds an accepted copy to its
+// counts in the next cycle.
 
 `include "bj_assert.svh"
 
@@ -107,8 +109,8 @@ module bj_queue_manager
   logic enq_fire;
   logic cut_fire;
   logic stored_fire;
-  logic [CELL_CNT_W:0] cells_after[NUM_PORTS];
-  logic [DESC_CNT_W:0] frames_after[NUM_PORTS];
+  logic [NUM_PORTS-1:0] cells_fit;
+  logic [NUM_PORTS-1:0] frames_fit;
 
   assign enq_class   = enq_req_i.desc.qclass;
   assign enq_cut     = enq_req_i.desc.cut;
@@ -116,14 +118,37 @@ module bj_queue_manager
   assign cut_fire    = enq_fire && enq_cut;
   assign stored_fire = enq_fire && !enq_cut;
 
+  // A copy fits when queue cells + copy cells - threshold - 1 is negative.
+  // The three terms are added in carry-save form, so a single carry chain
+  // gives the sign.
+  localparam int FitW = CELL_CNT_W + 2;
+  logic [FitW-1:0] fit_queue[NUM_PORTS];
+  logic [FitW-1:0] fit_copy;
+  logic [FitW-1:0] fit_limit;
+  logic [FitW-1:0] fit_sum[NUM_PORTS];
+  logic [FitW-1:0] fit_carry[NUM_PORTS];
+  logic [FitW-1:0] fit_total[NUM_PORTS];
+
+  assign fit_copy  = FitW'(enq_req_i.desc.cells);
+  assign fit_limit = ~FitW'(cfg_i.queue_cell_threshold[enq_class]);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      fit_queue[p] = FitW'(queue_cells[p][enq_class]);
+      fit_sum[p] = fit_queue[p] ^ fit_copy ^ fit_limit;
+      fit_carry[p] = {(fit_queue[p][FitW-2:0] & fit_copy[FitW-2:0]) |
+                      (fit_queue[p][FitW-2:0] & fit_limit[FitW-2:0]) |
+                      (fit_copy[FitW-2:0] & fit_limit[FitW-2:0]), 1'b0};
+      fit_total[p] = fit_sum[p] + fit_carry[p];
+      cells_fit[p] = fit_total[p][FitW-1];
+      frames_fit[p] = queue_frames_o[p][enq_class] < cfg_i.queue_frame_threshold[enq_class];
+    end
+  end
+
   always_comb begin
     candidate_count = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      cells_after[p] = {1'b0, queue_cells[p][enq_class]} + (CELL_CNT_W + 1)'(enq_req_i.desc.cells);
-      frames_after[p] = {1'b0, queue_frames_o[p][enq_class]} + 1'b1;
-      candidate[p] = enq_req_i.dest[p] &&
-          cells_after[p] <= {1'b0, cfg_i.queue_cell_threshold[enq_class]} &&
-          frames_after[p] <= {1'b0, cfg_i.queue_frame_threshold[enq_class]} &&
+      candidate[p] = enq_req_i.dest[p] && cells_fit[p] && frames_fit[p] &&
           (!enq_cut || queue_frames_o[p][enq_class] == '0);
       candidate_count = candidate_count + PortCountW'(candidate[p]);
     end
@@ -132,6 +157,7 @@ module bj_queue_manager
   // Entries still to be linked are already taken off the free count. A
   // cut-through copy takes no entry.
   logic [DESC_CNT_W-1:0] avail_q;
+  logic [DESC_CNT_W-1:0] avail_base;
 
   assign pool_ok = enq_cut || DESC_CNT_W'(candidate_count) <= avail_q;
   assign accept  = pool_ok ? candidate : '0;
@@ -144,13 +170,23 @@ module bj_queue_manager
     end
   end
 
+  assign avail_base = avail_q + DESC_CNT_W'(return_fire);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_q <= DESC_CNT_W'(NUM_DESC - NUM_QUEUES);
+    end else if (stored_fire && pool_ok) begin
+      avail_q <= avail_base - DESC_CNT_W'(candidate_count);
     end else begin
-      avail_q <= avail_q + DESC_CNT_W'(return_fire) -
-          (stored_fire && pool_ok ? DESC_CNT_W'(candidate_count) : '0);
+      avail_q <= avail_base;
     end
+  end
+
+  // Cells of this cycle's copies, which the queues count from the next cycle
+  logic [FRAME_CELLS_W-1:0] added_cells_q;
+
+  always_ff @(posedge clk_i) begin
+    added_cells_q <= enq_req_i.desc.cells;
   end
 
   assign free_desc_o = avail_q;
@@ -346,7 +382,7 @@ module bj_queue_manager
           .clk_i          (clk_i),
           .rst_ni         (rst_ni),
           .accept_i       (queue_accept[Q]),
-          .accept_cells_i (enq_req_i.desc.cells),
+          .added_cells_i  (added_cells_q),
           .link_i         (queue_link[Q]),
           .link_entry_i   (alloc_entry),
           .link_to_cache_o(queue_to_cache[Q]),
