@@ -117,9 +117,9 @@ cell. The time is the wall time of the Yosys run (step ``1_2_yosys``).
    * - ``bj_tsn_switch`` top, units as black boxes
      - 2,194
      - 1 min
-   * - ``bj_queue_manager`` (``make synth-unit``, commit 7fbd399)
-     - 111,529
-     - 23 min
+   * - ``bj_queue_manager`` (``make synth-unit``, commit 06dc5b5)
+     - 100,070
+     - 13 min
    * - ``bj_commit``
      - 195,897
      - 12 min
@@ -192,12 +192,12 @@ setup slack and is positive when the unit meets timing.
      - WNS buffered
      - TNS buffered
      - Hold WNS
-   * - ``bj_queue_manager``, commit 7fbd399
-     - 122,893
-     - -630
-     - -4,211,601
-     - -712
-     - -4,825,092
+   * - ``bj_queue_manager``, commit 06dc5b5
+     - 109,228
+     - 796
+     - 0
+     - 825
+     - 0
      - 67
    * - ``bj_commit``
      - 212,258
@@ -220,6 +220,16 @@ setup slack and is positive when the unit meets timing.
      - 972
      - 0
      - 67
+
+On commit 7fbd399 the queue manager was 111,529 cells and missed by 712 ps
+after buffering (TNS -4,825,092), on the path from the enqueue request
+through the threshold compares and the accept set into the adders of every
+queue's frame and cell counts. Each queue now takes an accepted copy into its
+counts one cycle later and adds it back at its count outputs, so the accept
+set only loads flops, and the cell threshold is checked with one carry chain
+after a carry-save step. The counts at the ports are unchanged. Before
+buffering, the worst path starts at ``added_cells_q``, which drives 360 pins
+unbuffered.
 
 The forwarding pipeline fails on the netlist only because ``init_done_o``
 drives the write address of all three FDB copies (``u_fdb/u_copy_a`` to
@@ -684,13 +694,14 @@ paths below the unit top.
      - Cells
      - Path
    * - ``bj_queue_manager``
-     - 434
-     - 57
-     - ``enq_req_i`` (the descriptor's class and cell count) through the
-       threshold compares and the accept set to ``cells_o`` of queue
-       (3, 2). The same input reaches ``frames_o`` of queue (6, 7) with 502
-       and ``link_left_q`` with 717. No register-to-register path and no
-       macro pin is among the worst.
+     - 825
+     - 47
+     - ``enq_req_i`` (bit 0 of the descriptor's class) through the threshold
+       compares, the pool check and the accept set into the head cache of
+       queue (6, 2), a cut-through copy loading ``cache_desc_q``. The same
+       path into ``cache_valid_q`` of queue (6, 3) has 838. The script's
+       list holds only these two pairs, because it drops the queue indices
+       with the bit indices.
    * - ``bj_commit``
      - 1,086
      - 14
