@@ -550,17 +550,36 @@ a load average near 20, so the times are wall times under that load.
      - 67
      - ``u_fdb`` 46,608 (the live-value tables of the three copies),
        ``u_engine`` 13,536, ``u_age_hits`` 1,317 plus four tiles
+   * - ``bj_mgmt``
+     - 94a6298
+     - 262,234
+     - 200,000
+     - 14 min
+     - 933
+     - 1,000
+     - 67
+     - ``u_stats`` 194,214, ``u_regs`` 28,123, ``u_ts`` 28,030
 
 The forwarding pipeline was 292,426 cells before. Its netlist WNS comes from
 ``init_done_o`` driving the write data of the four hit-bit tiles before any
 buffer is inserted (4 cells), as the FDB write address did before, and it
 is gone after buffering.
 
-``make synth-unit`` of ``bj_psfp`` and of ``bj_mgmt`` waited for a free
-synthesis slot for two hours and one hour and was then withdrawn, so both
-units have no figure after the rework yet. Their last measured figures are those of the unit table above
-(475,241 and 272,408 cells). In ``u_sid`` the flops now hold 242 bits per
-entry (valid, key and care bits) and feed only the compare, so the next run
+The management unit is 262,234 cells, down from 272,408, and still 62,234
+over its budget. Three quarters of it is the statistics block. Inside
+``u_stats`` the class counter merge (``u_class_merge``) is 40,433 cells,
+the class and receive counter RAM wrappers (``u_class_ram`` and
+``u_rx_ram``) are 31,377 and 26,850 around their tiles, and the logic of
+``bj_mgmt_stats`` outside its submodules is 25,586. The eight FIFOs of
+``u_ts`` are about 3,190 cells each. The unit meets timing. Its worst path runs from
+``s_axil_awaddr_i`` through the register decode into ``cfg_o`` in
+``u_regs`` (46 cells), with 283,635 cells after buffering and a TNS of 0.
+
+``make synth-unit`` of ``bj_psfp`` waited for a free synthesis slot for two
+hours and was then withdrawn, so it has no figure after the rework yet. Its
+last measured figure is that of the unit table above (475,241 cells). In
+``u_sid`` the flops now hold 242 bits per entry (valid, key and care bits)
+and feed only the compare, so the next run
 will show how far the compare and the write enables of those 62,000 flops
 still lie above the budget of ``bj_psfp``.
 
