@@ -258,6 +258,9 @@ still waiting to be linked. Otherwise every copy of that frame is refused.
 The accept set, and with it the fanout, is final at this point, and the
 available count is lowered by the fanout right away. Queue counts also
 include accepted copies that are not yet linked, so the next check sees them.
+A queue adds an accepted copy to its counters in the cycle after the
+handshake and meanwhile adds it back at ``frames_o`` and ``cells_o``. That
+keeps the adders off the accept path, which then only loads flops.
 Every refused copy pulses ``tail_drop_o[p][qclass]`` together with the
 answer.
 
