@@ -1404,14 +1404,38 @@ The proofs are per unit and do not yet cover the order of the queues. We ran
 the queue manager harness with one tracked enqueue and a count of the copies
 ahead of it in each queue, and with a free count that must account for every
 queued copy and pending return. PDR had decided neither after about seven
-minutes of CPU time, even with the frame thresholds held at 2. The order
-needs the length of each linked list in the entry RAM and the free count
-needs the pending return of every queue, and the harness sees neither at the
-ports. They are checked by
-simulation only (``bj_cq_assert`` and the unit's own ``PopInOrder``), as are
-the ownership of a cell outside the buffer manager (in the receive contexts,
-commit and the queues), the express delay bound and the gate engine's
-cycle-boundary rule.
+minutes of CPU time, even with the frame thresholds held at 2, because the
+order needs the length of each linked list in the entry RAM and the free count
+needs the pending return of every queue.
+
+We then tried a complete shadow of the unit at the formal size. The harness
+keeps a FIFO per queue of the copies accepted into it (fanout and edit
+included), checks every pop against the head of that FIFO, and keeps the owner
+of each of the 16 entries (free, the tail of a queue, linked, or held in a
+head cache or a pending return). For induction it states where the unit keeps
+every copy and entry: the head caches, the rows walked from each head to its
+tail (parked writes and the write in the request stage of the entry RAM
+included), the refills in flight, the copy still to be linked, and every stage
+of the free list, whose entries are compared pairwise. It compares the fields
+a copy carries through the unit (tag, cells, fanout, edit, class and cut flag)
+and holds the frame thresholds at 6 or below, so that two full queues still
+drain the pool. Every property holds in a bounded run to step 8 (step 9 had
+not finished after 15 minutes), and a copy of the queue that links into an
+empty head cache while older copies are still in the entry RAM fails at
+step 7. The induction did not decide in time on the shared machine.
+k-induction at depth 4 was still in its last step after 25 minutes, and PDR
+had proved 4 of the 15 properties after 6 minutes. The last
+counterexample to induction at depth 3 came from the park of the entry RAM,
+and the harness now states that a parked write drains before the refill of its
+own entry completes. We expect that to hold at this size, because a bank has
+two rows and a row under refill is not read again, so no bank is read in three
+cycles running. The harness is not in the tree, because a job that does not
+decide fails ``make formal``.
+
+Until it closes, order and no loss are checked by simulation only
+(``bj_cq_assert`` and the unit's own ``PopInOrder``), as are the ownership of a
+cell outside the buffer manager (in the receive contexts, commit and the
+queues), the express delay bound and the gate engine's cycle-boundary rule.
 
 For the express bound we ran a harness of ``bj_tx_select`` and
 ``bj_tx_adapter`` of a network port with ``BJ_FORMAL``. It drives
