@@ -90,17 +90,26 @@ test: cases $(BUILD)/tests.txt
 # the report merges them. A failing test or a unit under the target fails the
 # target, after the report.
 COV_BUILD := $(BUILD)/coverage
-COV_FLAGS := --coverage-line --coverage-user -DBJ_TB_COVER
+COV_FLAGS := --coverage-line --coverage-user -DBJ_TB_COVER dv/tb/bj_tb_cover.vlt
 COV_TARGET ?= 90
+# Coverage counting slows every run down, so each time limit is scaled up
+COV_TIME_SCALE ?= 3
 $(foreach f,$(UNIT_FS),$(eval $(call unit_rule,$(f),$(COV_BUILD),$(COV_FLAGS))))
 
-$(COV_BUILD)/top/Vtb_top: $(SOURCES)
+# The top-level model is about a third larger with coverage, and gcc spends
+# most of its time on the few very long functions. We split those and build
+# the cold code (constructors, coverage tables, settling) at -O0.
+COV_SPLIT ?= 4000
+COV_OPT_SLOW ?= -O0
+COV_TOP_FLAGS := --output-split-cfuncs $(COV_SPLIT) -MAKEFLAGS "OPT_SLOW=$(COV_OPT_SLOW)"
+
+$(COV_BUILD)/top/Vtb_top: $(SOURCES) dv/tb/bj_tb_cover.vlt
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -Mdir $(dir $@) -o Vtb_top -f dv/tb/tb_top.f --top-module tb_top > $(dir $@)build.log 2>&1 || (tail -30 $(dir $@)build.log; exit 1)
+	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) $(COV_TOP_FLAGS) -Mdir $(dir $@) -o Vtb_top -f dv/tb/tb_top.f --top-module tb_top > $(dir $@)build.log 2>&1 || (tail -30 $(dir $@)build.log; exit 1)
 
 $(COV_BUILD)/tests.txt: $(foreach t,$(UNIT_TBS),$(COV_BUILD)/unit/$(t)/V$(t)) $(COV_BUILD)/top/Vtb_top FORCE
 	$(call write_tests,$(COV_BUILD),$@.all)
-	@awk '{ print $$0 " +verilator+coverage+file+$(COV_BUILD)/data/" $$1 ".dat" }' $@.all > $@
+	@awk '{ $$2 *= $(COV_TIME_SCALE); print $$0 " +verilator+coverage+file+$(COV_BUILD)/data/" $$1 ".dat" }' $@.all > $@
 	@rm $@.all
 
 coverage: $(COV_BUILD)/tests.txt

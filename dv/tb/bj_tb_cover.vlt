@@ -1,0 +1,3 @@
+`verilator_config
+// Line coverage counts the design only. The testbench's covergroups are user coverage and stay on.
+coverage_off -file "*dv/*"
