@@ -22,7 +22,7 @@ endif
 
 TOP_BIN := $(BUILD)/top/Vtb_top
 
-.PHONY: all lint elab cases test coverage mutants formal clean
+.PHONY: all lint elab cases test coverage coverage-report mutants formal clean
 
 all: lint elab test
 
@@ -90,22 +90,21 @@ test: cases $(BUILD)/tests.txt
 # the report merges them. A failing test or a unit under the target fails the
 # target, after the report.
 COV_BUILD := $(BUILD)/coverage
-COV_FLAGS := --coverage-line --coverage-user -DBJ_TB_COVER dv/tb/bj_tb_cover.vlt
+# A model with coverage is about a third larger, and gcc spends
+# most of its time on a few very long functions. We split those and build
+# the cold code (constructors, coverage tables, settling) at -O0.
+COV_SPLIT ?= 4000
+COV_OPT_SLOW ?= -O0
+COV_FLAGS := --coverage-line --coverage-user -DBJ_TB_COVER dv/tb/bj_tb_cover.vlt \
+             --output-split-cfuncs $(COV_SPLIT) -MAKEFLAGS "OPT_SLOW=$(COV_OPT_SLOW)"
 COV_TARGET ?= 90
 # Coverage counting slows every run down, so each time limit is scaled up
 COV_TIME_SCALE ?= 3
 $(foreach f,$(UNIT_FS),$(eval $(call unit_rule,$(f),$(COV_BUILD),$(COV_FLAGS))))
 
-# The top-level model is about a third larger with coverage, and gcc spends
-# most of its time on the few very long functions. We split those and build
-# the cold code (constructors, coverage tables, settling) at -O0.
-COV_SPLIT ?= 4000
-COV_OPT_SLOW ?= -O0
-COV_TOP_FLAGS := --output-split-cfuncs $(COV_SPLIT) -MAKEFLAGS "OPT_SLOW=$(COV_OPT_SLOW)"
-
 $(COV_BUILD)/top/Vtb_top: $(SOURCES) dv/tb/bj_tb_cover.vlt
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) $(COV_TOP_FLAGS) -Mdir $(dir $@) -o Vtb_top -f dv/tb/tb_top.f --top-module tb_top > $(dir $@)build.log 2>&1 || (tail -30 $(dir $@)build.log; exit 1)
+	$(VERILATOR) $(SIM_FLAGS) $(COV_FLAGS) -Mdir $(dir $@) -o Vtb_top -f dv/tb/tb_top.f --top-module tb_top > $(dir $@)build.log 2>&1 || (tail -30 $(dir $@)build.log; exit 1)
 
 $(COV_BUILD)/tests.txt: $(foreach t,$(UNIT_TBS),$(COV_BUILD)/unit/$(t)/V$(t)) $(COV_BUILD)/top/Vtb_top FORCE
 	$(call write_tests,$(COV_BUILD),$@.all)
@@ -119,6 +118,10 @@ coverage: $(COV_BUILD)/tests.txt
 	dv/scripts/run_tests.sh $(COV_BUILD)/tests.txt dv/tests/known_failures.txt $(COV_BUILD)/logs $(JOBS) || status=1; \
 	$(PYTHON) dv/scripts/coverage_report.py --data $(COV_BUILD)/data --out $(COV_BUILD) --target $(COV_TARGET) || status=1; \
 	exit $$status
+
+# The report alone, over whatever data files the runs so far have left
+coverage-report:
+	$(PYTHON) dv/scripts/coverage_report.py --data $(COV_BUILD)/data --out $(COV_BUILD) --target $(COV_TARGET)
 
 # Planted faults, each applied to a copy and run against its catching test
 mutants:

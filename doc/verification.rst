@@ -1527,19 +1527,59 @@ their counts.
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The suite has not yet been measured as a whole. On RTL commit 3f0db11 the
-coverage build of the top-level testbench had not finished after 90 minutes
-on the shared machine, because one of its generated C++ files alone took
-more than 20 minutes of CPU time at ``-O1``. No top-level test has therefore
-run with coverage, and no covergroup bin has been sampled. The figures below
-come from the unit testbenches that had been built and run by then, each
-with the command line that ``make coverage`` gives it, and were merged and
-reported by ``dv/scripts/coverage_report.py``. A unit's count only holds the
-modules that those testbenches instantiate, so a figure is not a bound for
-``make test``. The top-level tests will add the modules that no unit
-testbench builds.
+The coverage build of the top-level testbench now finishes. Three settings
+of the Makefile do it, and each applies to the unit testbenches of ``make
+coverage`` as well:
 
-.. list-table:: Line coverage from the unit testbenches (target 90 %)
+* ``dv/tb/bj_tb_cover.vlt`` turns line coverage off for every file under
+  ``dv/``, so only the design is counted. The covergroups are user coverage
+  and are kept.
+* ``--output-split-cfuncs`` cuts every generated function at 4,000
+  statements (``COV_SPLIT``), because gcc's time grows much faster than the
+  length of a function.
+* The cold code (constructors, the coverage point table and the initial
+  settling) is compiled at ``-O0`` (``COV_OPT_SLOW``), while the code that
+  runs every cycle stays at ``-O1``.
+
+With these, Verilator writes 145 MB of C++ in 298 files for
+``build/coverage/top/Vtb_top``, against 113 MB without coverage. The build
+took 9 minutes 19 seconds with ``JOBS=3`` on the shared machine at a load
+average of about 15, and used 1.5 GB at its peak. Verilator itself took
+about 85 seconds of that. The longest compile was one of the three units
+that hold the testbench and design classes, at 414 seconds, and the three
+``-O0`` units took between 42 and 103 seconds. We did not build with each
+setting on its own, so we cannot say which of them saved the most.
+
+Under coverage the time limit of every run is three times that of ``make
+test`` (``COV_TIME_SCALE``), so ``tb_time_gate`` has 2,700 seconds and a
+top-level test 4,500 seconds. The limits of ``make test`` are unchanged.
+
+The suite has not yet been measured as a whole. The figures below come from
+the coverage binaries of ``make coverage``, run with its command lines, and
+were merged by ``make coverage-report``. They hold the runs listed here and
+nothing else:
+
+
+* 40 top-level tests, all passed: ``adm_thresholds``, ``cbs``,
+  ``cbs_blocked``, ``ct_claim_late``, ``ct_cond_busy``, ``ct_cond_disabled``,
+  ``ct_cond_faster``, ``ct_cond_gate``, ``ct_cond_pending``,
+  ``ct_cond_preempt``, ``ct_cond_psfp``, ``ct_cond_queued``, ``ct_edit``,
+  ``ct_fcs_stomp``, ``ct_guard_preempt``, ``ct_mcast``, ``ct_mcast_speeds``,
+  ``ct_order``, ``ct_release``, ``ct_runt``, ``ct_two_claims``,
+  ``egress_ts``, ``errors``, ``flood_mcast``, ``gate_swap_past``, ``hold``,
+  ``irq``, ``preempt_inactive_hold``, ``preempt_suspend``,
+  ``psfp_gate_reset``, ``psfp_yellow``, ``queue_thresholds``, ``regs``,
+  ``release_cancels_hold``, ``reset_tail``, ``tables``, ``time``,
+  ``time_step_lists``, ``unicast_all`` and ``vlan_edits``.
+* One unit testbench, ``tb_time_gate``, which passed in 1,347 seconds on
+  the loaded machine (339 seconds of CPU time), past the 900 seconds of
+  ``make test`` and inside its coverage limit.
+
+The other 30 top-level tests and the other unit testbenches were not run
+with coverage. Their binaries were built but not run (``tb_gate_dense``), or
+not built. A unit's count holds the modules that these runs instantiate.
+
+.. list-table:: Line coverage of the runs above (``make coverage-report``, target 90 %)
    :header-rows: 1
 
    * - Unit
@@ -1547,63 +1587,126 @@ testbench builds.
      - Lines
      - Coverage
    * - ``rx``
+     - 179
      - 181
-     - 181
-     - 100.0 %
+     - 98.9 %
    * - ``bm``
-     - 226
-     - 226
-     - 100.0 %
+     - 227
+     - 228
+     - 99.6 %
    * - ``fwd``
-     - 288
-     - 295
-     - 97.6 %
+     - 279
+     - 306
+     - 91.2 %
    * - ``commit/qm``
-     - 244
-     - 249
-     - 98.0 %
+     - 258
+     - 265
+     - 97.4 %
    * - ``tx``
-     - 549
-     - 570
-     - 96.3 %
+     - 600
+     - 626
+     - 95.8 %
    * - ``time``
-     - 307
-     - 582
-     - 52.7 %
+     - 645
+     - 688
+     - 93.8 %
    * - ``psfp``
-     - 256
-     - 256
-     - 100.0 %
+     - 248
+     - 255
+     - 97.3 %
    * - ``mgmt``
      - 392
-     - 395
-     - 99.2 %
+     - 398
+     - 98.5 %
    * - ``common``
+     - 84
      - 85
-     - 85
+     - 98.8 %
+   * - ``top``
+     - 5
+     - 5
      - 100.0 %
 
-The runs are those of ``tb_bm_cell_wait``, ``tb_bm_storm``,
-``tb_buffer_manager``, ``tb_ram_lvt``, ``tb_commit``, ``tb_queue_manager``,
-``tb_fwd_learn``, ``tb_fwd_pipeline``, ``tb_mgmt``, ``tb_psfp``,
-``tb_rx_adapter``, ``tb_tx_ct``, ``tb_tx_port`` and ``tb_tx_port_net``, which
-all passed, and ``tb_tx_port_net_read_bounds``, which failed as it is listed
-to. ``tb_time_gate`` ran into its 900-second limit with coverage on the
-loaded machine, which counts as a failure and leaves no data, and
-``tb_time_gate_dense`` was stopped. ``time`` is therefore under the target here, with only
-the time counter and gate modules that other unit testbenches build. The
-reasons per uncovered block are not written yet, because they need the
-top-level tests. The other units are at or above 90 % from their unit
-testbenches alone, with 15 uncovered points in ``fwd``, ``commit/qm`` and
-``mgmt`` together.
+Every unit is above 90 % from these runs alone, so no unit needs reasons
+for its uncovered blocks yet. Most of the 27 uncovered points of ``fwd`` are
+in the aging and learning engine (``bj_fwd_age``, ``bj_fwd_fdb_engine``),
+whose tests (``learn``, ``learn_aging``) were among those not run.
 
-The coverage run was timed on the shared machine with ``JOBS=2`` while other
-sessions and a whole-switch synthesis ran, so these times are far above what
-an idle machine gives. The unit binaries took about 8 minutes each, built
-one after another (all 15 in about 110 minutes), and the top-level
-binary had not linked after 90 minutes. The unit runs took between 3
-seconds and about 4 minutes each, apart from ``tb_time_gate``. The
-top-level runs were not timed.
+The covergroups hit 122 of 158 bins. The bins that stayed empty are listed
+below. Many of them belong to tests that were not run (``storm``,
+``overload_whole`` and ``dr1_pool`` for the admission and commit-full drops,
+``ct_slow`` and ``ct_ring_free`` for the open cut-through conditions), so we
+do not yet give a reason for any of them.
+
+.. list-table:: Covergroup bins never hit in the runs above
+   :header-rows: 1
+
+   * - Covergroup
+     - Bins hit
+     - Empty bins
+   * - ``cg_ct_refused_alone``
+     - 10 of 10
+     -
+   * - ``cg_ct_refused``
+     - 10 of 11
+     - ``other``
+   * - ``cg_ct_open``
+     - 11 of 23
+     - ``egress_went_idle``, ``gate_near_close``, ``queued_link`` and
+       ``ring_late``, each both stored and cut
+   * - ``cg_ct_speed_pair``
+     - 9 of 10
+     - ``from_10_to_2g5``
+   * - ``cg_ct_stomp``
+     - 9 of 11
+     - ``oversize``, alone and cut
+   * - ``cg_edit``
+     - 9 of 9
+     -
+   * - ``cg_drop``
+     - 9 of 11
+     - ``commit_full``, ``max_sdu``
+   * - ``cg_drop_counted``
+     - 6 of 11
+     - ``admission``, ``commit_full``, ``max_sdu``, ``port_down``,
+       ``short_frame``
+   * - ``cg_rx_error``
+     - 4 of 5
+     - ``truncated``
+   * - ``cg_gate_op``
+     - 3 of 3
+     -
+   * - ``cg_hold``
+     - 28 of 34
+     - ``stop`` with every hold value before and after, and
+       ``step_restart`` with hold high after
+   * - ``cg_corner_suspended``
+     - 1 of 2
+     - ``other_egress``
+   * - ``cg_corner_swap``
+     - 5 of 8
+     - ``base_ahead``, at a boundary and mid-cycle
+   * - ``cg_corner_fcs_after_start``
+     - 1 of 2
+     - ``stored``
+   * - ``cg_corner_inactive``
+     - 7 of 8
+     - Hold low with a preemptable frame on the wire
+
+Three of the six RTL cover properties were hit. ``EngineLearnWaitsForSet``
+and ``EngineLearnAndScan`` of ``bj_fwd_fdb_engine`` and ``RingClaimQueued``
+of ``bj_rx_ct_ring`` were not.
+
+A top-level run under coverage executes between 550 and 1,200 cycles per
+second of CPU time (740 on average over the 40 runs). The 40 runs took
+2,520 seconds of CPU time and about 53 minutes of wall time with three side
+by side on the loaded machine. They stopped, as the tests do, after 1.86
+million of their 4.93 million cycle limits. The 30 tests not run have 7.35
+million cycles of limit between them and include every throughput test.
+Together with the 16 unit coverage builds, which took 11 to 12 minutes each
+here, we estimate the whole ``make coverage`` at more than an hour with
+``JOBS=3`` on an idle machine. CI already takes 65 to 80 minutes without it
+and must stay under 100, so ``make coverage`` is not run in CI.
 
 Assumptions
 -----------
