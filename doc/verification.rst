@@ -1560,24 +1560,27 @@ were merged by ``make coverage-report``. They hold the runs listed here and
 nothing else:
 
 
-* 40 top-level tests, all passed: ``adm_thresholds``, ``cbs``,
+* 45 top-level tests, all passed: ``adm_thresholds``, ``cbs``,
   ``cbs_blocked``, ``ct_claim_late``, ``ct_cond_busy``, ``ct_cond_disabled``,
   ``ct_cond_faster``, ``ct_cond_gate``, ``ct_cond_pending``,
   ``ct_cond_preempt``, ``ct_cond_psfp``, ``ct_cond_queued``, ``ct_edit``,
   ``ct_fcs_stomp``, ``ct_guard_preempt``, ``ct_mcast``, ``ct_mcast_speeds``,
   ``ct_order``, ``ct_release``, ``ct_runt``, ``ct_two_claims``,
-  ``egress_ts``, ``errors``, ``flood_mcast``, ``gate_swap_past``, ``hold``,
-  ``irq``, ``preempt_inactive_hold``, ``preempt_suspend``,
-  ``psfp_gate_reset``, ``psfp_yellow``, ``queue_thresholds``, ``regs``,
-  ``release_cancels_hold``, ``reset_tail``, ``tables``, ``time``,
+  ``egress_ts``, ``errors``, ``express_delay``, ``flood_mcast``,
+  ``gate_swap_past``, ``hold``, ``irq``, ``lag``, ``preempt_inactive_hold``,
+  ``preempt_suspend``, ``psfp_errored``, ``psfp_gate_reset``,
+  ``psfp_wildcard``, ``psfp_yellow``, ``queue_thresholds``, ``regs``,
+  ``release_cancels_hold``, ``reset_tail``, ``smoke``, ``tables``, ``time``,
   ``time_step_lists``, ``unicast_all`` and ``vlan_edits``.
 * One unit testbench, ``tb_time_gate``, which passed in 1,347 seconds on
   the loaded machine (339 seconds of CPU time), past the 900 seconds of
   ``make test`` and inside its coverage limit.
 
-The other 30 top-level tests and the other unit testbenches were not run
-with coverage. Their binaries were built but not run (``tb_gate_dense``), or
-not built. A unit's count holds the modules that these runs instantiate.
+The other 25 top-level tests and the other unit testbenches were not run to
+the end with coverage, and most unit coverage binaries were not built.
+``tb_time_gate_dense`` passed under coverage in 1,364 seconds, but its data
+file was deleted before the report, so it is not counted. A unit's count
+holds the modules that these runs instantiate.
 
 .. list-table:: Line coverage of the runs above (``make coverage-report``, target 90 %)
    :header-rows: 1
@@ -1595,9 +1598,9 @@ not built. A unit's count holds the modules that these runs instantiate.
      - 228
      - 99.6 %
    * - ``fwd``
-     - 279
+     - 281
      - 306
-     - 91.2 %
+     - 91.8 %
    * - ``commit/qm``
      - 258
      - 265
@@ -1607,9 +1610,9 @@ not built. A unit's count holds the modules that these runs instantiate.
      - 626
      - 95.8 %
    * - ``time``
-     - 645
+     - 646
      - 688
-     - 93.8 %
+     - 93.9 %
    * - ``psfp``
      - 248
      - 255
@@ -1628,11 +1631,11 @@ not built. A unit's count holds the modules that these runs instantiate.
      - 100.0 %
 
 Every unit is above 90 % from these runs alone, so no unit needs reasons
-for its uncovered blocks yet. Most of the 27 uncovered points of ``fwd`` are
+for its uncovered blocks yet. Most of the 25 uncovered points of ``fwd`` are
 in the aging and learning engine (``bj_fwd_age``, ``bj_fwd_fdb_engine``),
 whose tests (``learn``, ``learn_aging``) were among those not run.
 
-The covergroups hit 122 of 158 bins. The bins that stayed empty are listed
+The covergroups hit 124 of 158 bins. The bins that stayed empty are listed
 below. Many of them belong to tests that were not run (``storm``,
 ``overload_whole`` and ``dr1_pool`` for the admission and commit-full drops,
 ``ct_slow`` and ``ct_ring_free`` for the open cut-through conditions), so we
@@ -1664,12 +1667,11 @@ do not yet give a reason for any of them.
      - 9 of 9
      -
    * - ``cg_drop``
-     - 9 of 11
-     - ``commit_full``, ``max_sdu``
+     - 10 of 11
+     - ``commit_full``
    * - ``cg_drop_counted``
-     - 6 of 11
-     - ``admission``, ``commit_full``, ``max_sdu``, ``port_down``,
-       ``short_frame``
+     - 7 of 11
+     - ``admission``, ``commit_full``, ``port_down``, ``short_frame``
    * - ``cg_rx_error``
      - 4 of 5
      - ``truncated``
@@ -1698,10 +1700,10 @@ and ``EngineLearnAndScan`` of ``bj_fwd_fdb_engine`` and ``RingClaimQueued``
 of ``bj_rx_ct_ring`` were not.
 
 A top-level run under coverage executes between 550 and 1,200 cycles per
-second of CPU time (740 on average over the 40 runs). The 40 runs took
-2,520 seconds of CPU time and about 53 minutes of wall time with three side
-by side on the loaded machine. They stopped, as the tests do, after 1.86
-million of their 4.93 million cycle limits. The 30 tests not run have 7.35
+second of CPU time (725 on average over the 45 runs). The 45 runs took
+2,976 seconds of CPU time and about 56 minutes of wall time with three side
+by side on the loaded machine. They stopped, as the tests do, after 2.16
+million of their 5.68 million cycle limits. The 25 tests not run have 6.6
 million cycles of limit between them and include every throughput test.
 Together with the 16 unit coverage builds, which took 11 to 12 minutes each
 here, we estimate the whole ``make coverage`` at more than an hour with
