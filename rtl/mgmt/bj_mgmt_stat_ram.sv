@@ -7,8 +7,9 @@
 // taken. The sum is formed from the newest in-flight write of the same row
 // when there is one. A register read is an operation with zero increments
 // whose sum comes out on rd_value_o. Clearing marks every row stale in one
-// cycle: the next operation on a stale row starts from zero, and operations
-// in flight at the clear neither write nor forward.
+// cycle, and operations in flight at the clear neither write nor forward. An
+// operation on a stale row starts from zero unless it takes a newer sum of
+// its row from the pipeline.
 module bj_mgmt_stat_ram
   import bj_pkg::*;
   import bj_mgmt_pkg::*;
@@ -87,14 +88,17 @@ module bj_mgmt_stat_ram
       .rdata_o(ram_rdata)
   );
 
-  // Stale rows
+  // Stale rows. A row is no longer stale once a live operation writes it
+  // back. Clearing the bit when the operation enters would let a clear that
+  // kills the operation leave the row's count from before an earlier clear
+  // readable.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_q <= '1;
     end else if (clear_i) begin
       stale_q <= '1;
-    end else if (op_valid_i) begin
-      stale_q[op_row_i] <= 1'b0;
+    end else if (s3_valid_q && s3_live_q) begin
+      stale_q[s3_row_q] <= 1'b0;
     end
   end
 
@@ -103,12 +107,13 @@ module bj_mgmt_stat_ram
   assign s1_hit[1] = s3_valid_q && s3_live_q && s3_row_q == s1_row_q;
   assign s1_hit[2] = s4_live_q && s4_row_q == s1_row_q;
 
-  // Add
+  // Add. A row stays stale until its first write lands, so forwarding
+  // comes ahead of the zero.
   always_comb begin
-    if (s2_zero_q) old_value = '0;
-    else if (s2_hit_q[0]) old_value = s3_sum_q;
+    if (s2_hit_q[0]) old_value = s3_sum_q;
     else if (s2_hit_q[1]) old_value = s4_sum_q;
     else if (s2_hit_q[2]) old_value = s5_sum_q;
+    else if (s2_zero_q) old_value = '0;
     else old_value = s2_data_q;
     for (int f = 0; f < FIELDS; f++) sum[f] = old_value[f] + STAT_W'(s2_incr_q[f]);
   end

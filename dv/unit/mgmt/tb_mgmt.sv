@@ -1407,6 +1407,134 @@ module tb_mgmt;
              latency_max, reads, psfp_gaps - gaps_before);
   endtask
 
+  // Clear races, driven cycle by cycle
+  localparam int RaceRow = 3;
+
+  task automatic race_event(input bit rx_group, input bit on);
+    rx_stat   = '0;
+    psfp_stat = '0;
+    if (on && rx_group) begin
+      rx_stat[2*RaceRow].frame = 1'b1;
+      rx_stat[2*RaceRow].len = LEN_W'(100);
+      rx_stat[2*RaceRow].cast = CAST_UNICAST;
+    end else if (on) begin
+      psfp_stat.valid  = 1'b1;
+      psfp_stat.filter = FILTER_W'(RaceRow);
+      psfp_stat.result = PSFP_DROP_SDU;
+    end
+  endtask
+
+  // Cycle 0 holds a STATS_CLEAR handshake. An event reaches the group's RAM
+  // pipeline one cycle later in the filter group and two cycles later in the
+  // receive group, behind its accumulator. With early set, the row's
+  // update enters the pipeline in cycle -1 and the read is issued in cycle 2.
+  // Otherwise the update enters right after the clear and a second clear
+  // comes in the cycle that the read is issued, one cycle after the read's
+  // handshake. Either way the read must not return the count from before
+  // the first clear.
+  task automatic clear_race(input bit rx_group, input bit early);
+    int latency = rx_group ? 2 : 1;
+    int group = rx_group ? int'(STAT_RX) : int'(STAT_FILTER);
+    int event_at = early ? -1 - latency : 0;
+    int update_at = event_at + latency;
+    int read_at = early ? 2 : latency + 1;
+    int second_at = early ? -100 : latency + 1;
+    int first = event_at - 1;
+    int last = read_at + 1;
+    logic [15:0] addr;
+    logic [31:0] value;
+    bit got = 0;
+    bit seen_clear[int];
+    bit seen_update[int];
+    bit seen_read[int];
+    string what;
+
+    addr = rx_group ? 16'h8000 + 16'(RaceRow * 'h100 + 8 * RX_FRAMES_EXP) :
+        16'hC000 + 16'(RaceRow * 'h40 + 8 * FILTER_MATCHING);
+    what = rx_group ? "receive group" : "filter group";
+    what = {what, early ? ", update before the clear" : ", update after the clear"};
+
+    // A count from before the clear, written back to the RAM
+    for (int n = 0; n < 5; n++) begin
+      @(negedge clk);
+      race_event(rx_group, 1'b1);
+      @(negedge clk);
+      race_event(rx_group, 1'b0);
+    end
+    repeat (40) @(negedge clk);
+    expect64(addr, 5, {what, ", count before the race"});
+
+    @(negedge clk);
+    bready = 1'b1;
+    rready = 1'b1;
+    for (int k = first; !got; k++) begin
+      if (k != first) @(negedge clk);
+      race_event(rx_group, k == event_at);
+      awvalid = k == 0 || k == second_at;
+      wvalid  = awvalid;
+      awaddr  = at("STATS_CLEAR");
+      wdata   = 32'(1 << group);
+      wstrb   = 4'hF;
+      arvalid = k == read_at - 1;
+      araddr  = addr;
+      #1;
+      check(!awvalid || (awready && wready), {what, ", STATS_CLEAR not taken in its cycle"});
+      check(!arvalid || arready, {what, ", read not taken in its cycle"});
+      if (k <= last) begin
+        if (rx_group) begin
+          seen_clear[k]  = dut.u_stats.u_rx_ram.clear_i;
+          seen_update[k] = dut.u_stats.u_rx_ram.op_valid_i && !dut.u_stats.u_rx_ram.op_read_i &&
+              int'(dut.u_stats.u_rx_ram.op_row_i) == RaceRow;
+          seen_read[k]   = dut.u_stats.u_rx_ram.op_valid_i && dut.u_stats.u_rx_ram.op_read_i &&
+              int'(dut.u_stats.u_rx_ram.op_row_i) == RaceRow;
+        end else begin
+          seen_clear[k] = dut.u_stats.u_filter_ram.clear_i;
+          seen_update[k] = dut.u_stats.u_filter_ram.op_valid_i &&
+              !dut.u_stats.u_filter_ram.op_read_i &&
+              int'(dut.u_stats.u_filter_ram.op_row_i) == RaceRow;
+          seen_read[k] = dut.u_stats.u_filter_ram.op_valid_i &&
+              dut.u_stats.u_filter_ram.op_read_i &&
+              int'(dut.u_stats.u_filter_ram.op_row_i) == RaceRow;
+        end
+      end
+      if (rvalid) begin
+        value = rdata;
+        got   = 1;
+        check(rresp == Okay, {what, ", read refused"});
+      end
+    end
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    arvalid = 1'b0;
+    rready  = 1'b0;
+    race_event(rx_group, 1'b0);
+    while (bvalid) @(negedge clk);
+    bready = 1'b0;
+
+    // The race must have happened as planned
+    for (int k = first; k <= last; k++) begin
+      check(seen_clear[k] == (k == 0 || k == second_at), $sformatf(
+            "%s: clear %0d in cycle %0d", what, seen_clear[k], k));
+      check(seen_update[k] == (k == update_at), $sformatf(
+            "%s: update %0d in cycle %0d", what, seen_update[k], k));
+      check(seen_read[k] == (k == read_at), $sformatf(
+            "%s: read %0d in cycle %0d", what, seen_read[k], k));
+    end
+
+    // The read's handshake comes after the first clear. Without a second
+    // clear the update is from before the first one, so the read sees 0,
+    // and the update right after the first clear may or may not be counted.
+    if (early) check(value == 0, $sformatf("%s: read %0d, expected 0", what, value));
+    else
+      check(value <= 1, $sformatf("%s: read %0d, expected 0 or 1", what, value));
+    repeat (40) @(negedge clk);
+    expect64(addr, 0, {what, ", count after the race"});
+    if (rx_group) foreach (rx_m[p, i]) rx_m[p][i] = 0;
+    else foreach (filter_m[f, i]) filter_m[f][i] = 0;
+    $display("clear race, %s: read %0d", what, value);
+  endtask
+
   task automatic stats_tests();
     logic [31:0] data;
     logic [1:0] resp;
@@ -1514,6 +1642,9 @@ module tb_mgmt;
     foreach (filter_m[f, i]) filter_m[f][i] = 0;
     foreach (sgate_m[g, i]) sgate_m[g][i] = 0;
     wr(at("IRQ_STATUS"), 32'h7FF, 4'hF, resp);
+
+    // Clears racing an update and a read of one row
+    for (int n = 0; n < 4; n++) clear_race(n[1], n[0]);
     $display("stats: checked");
   endtask
 
@@ -1753,7 +1884,9 @@ module tb_mgmt;
   // ---------------------------------------------------------------------------
 
   initial begin
-    void'($urandom(32'h4D67));
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 32'h4D67;
+    void'($urandom(seed));
     load_header();
 
     first_cycle_access();
