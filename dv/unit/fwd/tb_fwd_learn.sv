@@ -654,6 +654,10 @@ module tb_fwd_learn;
       logic [47:0] kept_static;
       logic [47:0] same_set[4];
       int set_aged;
+      logic [47:0] way_key[4][FDB_WAYS];
+      int way_dest[4][FDB_WAYS];
+      bit way_kept[4][FDB_WAYS];
+      bit set_taken[int];
 
       kept_da = unicast_mac();
       kept_sa = unicast_mac();
@@ -671,6 +675,43 @@ module tb_fwd_learn;
       wait_learns_sent();
       fdb_write(1, idle_written, 4, 0, 0);
       fdb_write(1, kept_static, 5, 0, 1);
+
+      // Four full sets of dynamic entries. Sets 0 and 1 take DA hits and
+      // sets 2 and 3 SA hits, on the even ways in sets 0 and 2 and on the
+      // odd ways in sets 1 and 3. Every way of each side is then kept in one
+      // set and left idle in another, next to ways that are hit.
+      set_taken[set_aged] = 1;
+      set_taken[fdb_hash(1, kept_da)] = 1;
+      set_taken[fdb_hash(1, kept_sa)] = 1;
+      set_taken[fdb_hash(1, idle_learned)] = 1;
+      set_taken[fdb_hash(1, idle_written)] = 1;
+      set_taken[fdb_hash(1, kept_static)] = 1;
+      for (int s = 0; s < 4; s++) begin
+        int way_set;
+        do way_set = $urandom_range(FDB_SETS - 1); while (set_taken.exists(way_set));
+        set_taken[way_set] = 1;
+        for (int i = 0; i < FDB_WAYS; i++) begin
+          way_key[s][i] = mac_in_set(12'd1, way_set);
+          way_dest[s][i] = $urandom_range(5);
+          fdb_write(1, way_key[s][i], way_dest[s][i], 0, 0);
+        end
+      end
+      for (int s = 0; s < 4; s++) begin
+        bit way_seen[FDB_WAYS];
+        way_seen = '{default: 0};
+        for (int i = 0; i < FDB_WAYS; i++) begin
+          bit found;
+          bit is_static;
+          int dest;
+          int way;
+          fdb_read(1, way_key[s][i], found, is_static, dest);
+          way = int'(t_rdata[73:72]);
+          if (!found || way_seen[way])
+            $fatal(1, "key %h of a full set: found %0d way %0d", way_key[s][i], found, way);
+          way_seen[way] = 1;
+          way_kept[s][i] = way % 2 == s % 2;
+        end
+      end
       c = cycle;
       watch.push_back('{1, kept_da, c, 1, 0, 0});
       watch.push_back('{1, kept_sa, c, 1, 0, 0});
@@ -678,6 +719,9 @@ module tb_fwd_learn;
       watch.push_back('{1, idle_written, c, 0, 0, 0});
       watch.push_back('{1, kept_static, c, 1, 0, 0});
       for (int i = 0; i < 4; i++) watch.push_back('{2, same_set[i], c, 0, 0, 0});
+      for (int s = 0; s < 4; s++)
+        for (int i = 0; i < FDB_WAYS; i++)
+          watch.push_back('{1, way_key[s][i], c, way_kept[s][i], 0, 0});
 
       // DA hits from port 6 and SA hits from the key's own port keep two keys
       while (cycle < c + 4 * period + ScanBound) begin
@@ -686,6 +730,19 @@ module tb_fwd_learn;
           if (r.dest != 9'(1 << 0)) $fatal(1, "kept key lost its port");
           probe(1, unicast_mac(), kept_sa, 1, r);
           if (r.learn) $fatal(1, "learn flag for a kept key on its port");
+          for (int s = 0; s < 4; s++) begin
+            for (int i = 0; i < FDB_WAYS; i++) begin
+              if (!way_kept[s][i]) continue;
+              if (s < 2) begin
+                probe(6, way_key[s][i], quiet_sa(), 1, r);
+                if (r.dest != 9'(1 << way_dest[s][i]))
+                  $fatal(1, "kept key %h lost its port", way_key[s][i]);
+              end else begin
+                probe(way_dest[s][i], unicast_mac(), way_key[s][i], 1, r);
+                if (r.learn) $fatal(1, "learn flag for kept key %h on its port", way_key[s][i]);
+              end
+            end
+          end
           repeat (100) @(negedge clk);
         end
         poll_watch(period);
@@ -698,7 +755,7 @@ module tb_fwd_learn;
           $display("key %h gone between %0d and %0d cycles after its last use", watch[i].mac,
                    watch[i].gone_seen - watch[i].last_use - 80, watch[i].gone_seen - watch[i].last_use);
       end
-      expect_events(7, 0, 6, 0, 0, "aging");
+      expect_events(7, 0, 14, 0, 0, "aging");
 
       // The first tick comes one period after the write, then every period
       if (tick_cycles.size() < 4 || tick_cycles[0] < age_start + period ||
@@ -714,7 +771,7 @@ module tb_fwd_learn;
     // Turning aging off keeps what is left
     cfg.age_period = 32'd0;
     repeat (3 * period) @(negedge clk);
-    flush(0, 0, 0, 0, 1, 3);
+    flush(0, 0, 0, 0, 1, 11);
 
     // A hit in the cycles around its entry's removal. The age-out wins: a
     // header whose lookup reads the set in the cycle of the scan's read (E0)
