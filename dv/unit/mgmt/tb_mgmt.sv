@@ -471,6 +471,7 @@ module tb_mgmt;
   int responses = 0;
   longint rsp_cycle = 0;
   bj_tbl_rsp_t last_rsp;
+  bit rsp_err[int];
 
   function automatic bj_tbl_rsp_t table_answer(input bj_tbl_req_t req);
     bj_tbl_rsp_t rsp;
@@ -500,6 +501,7 @@ module tb_mgmt;
         tbl_outstanding = 0;
         rsp_cycle = cyc + 1;
         last_rsp = pending_rsp;
+        rsp_err[responses] = pending_rsp.err;
         responses++;
       end
       tbl_ready = $urandom_range(0, 99) < ready_pct;
@@ -523,6 +525,7 @@ module tb_mgmt;
           tbl_outstanding = 0;
           rsp_cycle = cyc + 1;
           last_rsp = pending_rsp;
+          rsp_err[responses] = pending_rsp.err;
           responses++;
         end
       end
@@ -914,6 +917,8 @@ module tb_mgmt;
     check(resp1 == Okay && resp2 == Okay, "TBL_CMD writes refused");
     check(responses > prior, "second TBL_CMD answered before the first command finished");
     check(bc2 > rsp_cycle, "second TBL_CMD response not held");
+    // The first command sets its own TBL_DONE and TBL_ERR
+    model[at("IRQ_STATUS")] |= 32'h1 | (rsp_err[prior] ? 32'h2 : 32'h0);
     rsp_lat_min = 0;
     rsp_lat_max = 6;
     wait_command(prior + 1, 1);
@@ -1903,8 +1908,12 @@ module tb_mgmt;
     command_before_init();
     clear_irq();
     for (int n = 0; n < 60; n++) begin
-      int target = $urandom_range(0, 2);
-      int op = target == TBL_FDB ? $urandom_range(0, 3) : $urandom_range(0, 2);
+      // Assigned, not initialized, because the initial block's variables are
+      // static and an initializer would run only once
+      int target;
+      int op;
+      target = $urandom_range(0, 2);
+      op = target == TBL_FDB ? $urandom_range(0, 3) : $urandom_range(0, 2);
       if (n == 20) write_ok("IRQ_ENABLE", 32'h2);
       if (n == 40) write_ok("IRQ_ENABLE", 32'h1);
       run_command(target, op);
