@@ -1182,6 +1182,52 @@ case of ``tb_tx_ct`` whose sink takes a beat every cycle, so stream beats
 meet window reads in flight, and M83 by the read-bound case that
 ``tb_tx_port_net`` now runs every time. One waiver remains (M58).
 
+Four rows cover the statistics clear and the FDB hit bits, run with
+``dv/mutants/run.sh stats learn``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Fault
+     - Result
+   * - M143
+     - ``bj_mgmt_stat_ram``
+     - An operation that a clear kills still marks its row written
+     - Killed by ``tb_mgmt``, whose clear boundary check then reads a count from before the clear
+   * - M144
+     - ``bj_fwd_age_hits``
+     - Hits on way 3 are not recorded
+     - Killed by ``tb_fwd_learn``, a kept key ages out
+   * - M145
+     - ``bj_fwd_age_hits``
+     - A hit marks every way of its set
+     - Killed by ``tb_fwd_learn``, an idle key outlives 3P + S
+   * - M146
+     - ``bj_fwd_age_hits``
+     - SA hits on way 1 are not recorded
+     - Killed by ``tb_fwd_learn``, a kept key ages out
+
+``tb_mgmt`` races clears against one row of the filter group and one of the
+receive group. It drives the bus and the events cycle by cycle and checks at
+the ports of the group's RAM pipeline that the race took place as planned.
+In one case the row's update enters the pipeline in the cycle before a clear
+and the read is issued two cycles after it, so the read must return 0. In the
+other the update enters right after the clear and a second clear comes in
+the cycle that the read is issued. The read must then return 0 or the one
+event of the update, and a read 40 cycles later must return 0. Before the
+fix the second case read 5, the row's count from before the first clear.
+The testbench also takes ``+seed=<n>`` for its random stream, and the
+default stream is the one it always ran.
+
+The aging run of ``tb_fwd_learn`` also fills four sets with dynamic entries.
+Two sets take DA hits and two take SA hits, on the even ways of one set and
+the odd ways of the other, so every way of each lookup side is kept in one
+set and left idle in another, next to ways that are hit. The testbench reads
+back the way of every entry to be sure. The earlier run kept only two keys,
+each alone in its set and so in way 0, and it passes with M144.
+
 Proofs
 ------
 
