@@ -980,27 +980,19 @@ run with ``dv/mutants/run.sh ct stats``:
    * - M58, M59, M60, M61
      - ``bj_mgmt_stat_ram``, ``bj_mgmt_stat_merge``
      - ``tb_mgmt``
-     - M58 survived, M59, M60 and M61 killed
+     - Killed
 
 M58 keeps a dead stage-3 operation of the statistics pipeline live in stage 4.
-``tb_mgmt`` clears counters in the middle of traffic and checks the clear
-boundary exactly, and still passes. We then checked the module against the
-fault with a sequential miter. Yosys reads both copies as the ``equiv:`` mode
-does, maps the RAM to flops, zeroes every initial value and writes the miter
-as AIGER, and ABC's ``dprove`` finds a difference within six cycles.
-
-The difference is a counter read that enters the pipeline in the cycle of a
-clear. With the fault it takes the sum of the stage-3 operation on its row
-from stage 4, so it returns the count after that operation's increment, where
-the design returns the RAM word from before it. For example, with a count of
-5 and an increment of 2 in stage 3, the design answers 5 and the fault
-answers 7. The read's handshake comes before the clear's, and a read racing an
-increment may return the value before or after it, so no check that follows
-the specification can tell the two apart. Every other operation that could
-take the stage-4 sum is either on a stale row, which starts from zero, or
-meets a newer live write of its row in stage 2 or 3, which wins. M58 therefore
-stays waived. A proof of the same miter with reads in clear cycles left out
-did not finish in 1,500 s, so that last argument is not proved.
+It survived ``tb_mgmt`` and was waived while the pipeline un-staled a row as
+soon as an operation on it entered. A sequential miter of the module against
+the fault (Yosys reads both copies as the ``equiv:`` mode does, maps the RAM
+to flops, zeroes every initial value and writes the miter as AIGER) showed
+with ABC's ``dprove`` a difference within six cycles, for a read entering in
+the cycle of a clear, which the specification lets return either value. The
+pipeline now un-stales a row only when a live operation writes it back, and
+its forward takes priority over the zero of a stale row. That makes the dead
+operation's sum visible at the clear boundary that ``tb_mgmt`` checks, and
+M58 is killed there. No row is waived now.
 
 Note that ABC's ``dsec`` compares two networks. Given only a miter, it takes
 the network as its own spec and reports M59's miter equivalent in 4 s,
@@ -1020,11 +1012,11 @@ control output with it in every cycle from the start of reset on.
 M39 makes a stage register of the stream gate check come out of reset valid.
 We built the top-level testbench with it and ran ``psfp_gate_reset``, which
 reads every gate's ``GATE_OCTETS`` right after reset and checks a one-frame
-octet limit. The test passes at seeds 1, 2 and 38, so the fault stays waived,
-now as a fault the top level does not see, and its row keeps ``tb_psfp``.
+octet limit. The test passes at seeds 1, 2 and 38, so the top level does not
+see the fault, and its row keeps ``tb_psfp``, which kills it.
 M45 and M46 are killed by the reset checks that ``tb_time_gate`` gains with
 the gate engine's register split (both rows rerun with ``run.sh`` on a copy of
-that change). Their waivers go when those checks are in this tree.
+that change). Both are killed in this tree.
 
 The gate engine's rows (M13, M41, M42, M44 to M46 and M90 to M93) were
 rerun with ``dv/mutants/run.sh gate time`` after the list parameters moved
@@ -1184,7 +1176,8 @@ killed by a directed case of ``tb_psfp`` that clears a block with a filter
 write while frames of that filter arrive every cycle. M66 is killed by a
 case of ``tb_tx_ct`` whose sink takes a beat every cycle, so stream beats
 meet window reads in flight, and M83 by the read-bound case that
-``tb_tx_port_net`` now runs every time. One waiver remains (M58).
+``tb_tx_port_net`` now runs every time. M58 was waived then and is killed
+since the statistics pipeline's stale-bit fix.
 
 Four rows cover the statistics clear and the FDB hit bits, run with
 ``dv/mutants/run.sh stats learn``:

@@ -136,11 +136,12 @@ idle wire (`doc/verification.rst`).
 
 Timing after synthesis is in `doc/timing.rst`. After buffering, forwarding
 (1,353 ps), commit (889 ps) and the transmit port (592 ps) meet timing on
-their own after their rework, and management (972 ps) and the receive
-adapter (991 ps) did on earlier RTL (`make synth-unit`). The queue manager misses by 712 ps
-after buffering, on the path from an enqueue request through the threshold
-compares into the counters, before and after its head-cache rework. The
-whole switch was linked by `make synth` but not timed.
+their own after their rework, as do the queue manager (825 ps) and
+management (1,000 ps) on the current RTL, and the receive adapter (991 ps)
+did on earlier RTL (`make synth-unit`). The queue manager now takes an
+accepted copy into its counts one cycle late, which took it from 712 ps short
+to 825 ps of slack. The whole switch was linked by `make synth` but not
+timed.
 
 ## Layout
 
@@ -160,8 +161,11 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   bank in the same cycles, so a preemptable side waits behind every express
   read for 13 cycles against the 9-cycle bound, which holds only with one
   urgent side per port at a bank (RV2). Serving first the side whose frame
-  started first moved the failure later in the frame, to octet 176, and that
-  second cause is not traced, so the change is not in this tree.
+  started first moved the failure to octet 176. There the side's cell 3 read,
+  which waits in the second request register on the express side's read
+  stream, stays behind the express side's own urgent read. Letting that read
+  take the stream moved the failure back to octet 112, on port 2, which is
+  not traced. Neither change is in this tree.
 - Transmit read bounds: each side keeps two reads waiting at the banks at
   once (the second on the other side's read stream), and `tb_tx_port_net`
   shows no side running dry with every urgent read granted at its 9-cycle
@@ -193,16 +197,18 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   | Forwarding | 71,715 | 200,000 | after its rework |
   | Commit | 77,595 | 100,000 | after its rework |
   | Receive adapter, network port | 48,979 | 60,000 | current |
-  | Queue manager | 111,529 | 120,000 | after its head-cache rework, one flop per queue before the last change |
+  | Queue manager | 100,070 | 120,000 | current |
   | Transmit port, network port | 135,775 | 100,000 | current, a miss after two reworks |
   | Buffer manager (`make synth`) | 443,347 | 300,000 | before the row select change |
   | Stream filtering (`make synth`) | 482,660 | 300,000 | before the identification rework |
-  | Management (`make synth`) | 272,740 | 200,000 | before the statistics rework |
+  | Management | 262,234 | 200,000 | current, after the statistics rework |
   | Gate engine | 1,075,112 | 150,000 | current, a miss after two reworks |
 
-  The buffer manager, stream filtering and management were reworked after
-  these runs, but their synthesis did not finish on the shared machine, so
-  they have no figure yet. The gate engine is seven times over its budget
+  The buffer manager and stream filtering were reworked after these runs,
+  but their synthesis did not finish on the shared machine, so they have no
+  figure yet. Management is still 62,234 cells over its budget after the
+  statistics rework, and its statistics block is 194,214 of them
+  (`doc/timing.rst`). The gate engine is seven times over its budget
   after two reworks, and its Yosys run took 2,721 s of processor time against
   a target of 30 minutes: every list still holds two 64-bit slot times with
   their comparators, and every port list its eight time-to-close
@@ -216,50 +222,45 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   corner, and detailed routing was stopped at 20 % for memory.
 - Proofs: `make formal` proves the queue manager's answers, tail drops and
   frame counts, selection across sides, length-aware gating, the header
-  arbiter's two bounds and cell ownership in the buffer manager at the formal
+  arbiter's two bounds, cell ownership in the buffer manager at the formal
   size (`cell_alloc`, `cell_free` and `cell_discard`, which meet at the free
-  lists), besides the earlier single-unit proofs. Queue order and no loss are
-  checked in simulation only (`bj_cq_assert`), as is cell ownership in the
-  receive contexts, commit and the queues. The express bound at the transmit
-  port was tried on selection and the adapter and stayed undecided after 25
-  minutes, so it is checked in simulation by `bj_tx_assert_express`, bound
-  into the transmit testbenches and the top-level testbench with the
-  selection and length-aware gating checkers, for stored frames only, because a cut-through frame
-  also waits for its ingress lead. The gate engine's cycle-boundary rule is
-  not proved, and hold is proved at selection only.
-- Coverage: `make coverage` is written, but the suite has not been measured
-  as a whole. The coverage build of the top-level testbench did not finish
-  in 94 minutes on the shared machine, so no top-level test and no
-  covergroup has been measured, and only the unit testbenches' line
-  coverage is in `doc/verification.rst`, where the gate engine stays under
-  90 % because `tb_time_gate` ran past its time limit under coverage. CI
-  does not run `make coverage`.
-- Planted faults: 115 rows. Eight rows dropped earlier when their lines
-  changed are back on the lines that now do their jobs, and the fault that
-  M12 once ran on (the reset value of the time step request) is back as
-  M130; `doc/verification.rst` lists what was moved, rewritten and restored.
-  New directed cases kill M91 (`tb_gate_dense`'s edge run), M129 and three
-  new commit rows (`tb_commit`'s policing checks) and M130 (`tb_mgmt`'s time
-  request checks). One survivor is waived in `dv/mutants/waivers.txt`: M58 in
-  the statistics pipeline, which ABC's `dprove` shows differs only for a read
-  racing a clear, where either answer is allowed. That no other operation can
-  take the sum is argued, not proved.
+  lists) and the express bound at the transmit port for stored frames, at 4
+  cycles against the required 8 (`tx_express_select`, `tx_stage` and
+  `tx_express`, which meet at the express side's frame start), besides the
+  earlier single-unit proofs. The express harnesses copy the few adapter
+  lines that form the eligibility instead of instantiating the adapter, and
+  a cut-through frame is left out because it also waits for its ingress
+  lead. Queue order and no loss are checked in simulation only
+  (`bj_cq_assert`): a shadow harness of the queue manager holds to step 8
+  in a bounded run but its induction did not decide within 25 minutes. Cell
+  ownership in the receive contexts, commit and the queues is checked in
+  simulation only. The gate engine's cycle-boundary rule is not proved, and
+  hold is proved at selection only.
+- Coverage: `make coverage` was run in part. Its top-level build now takes
+  about 10 minutes, and 45 of the 70 top-level tests and `tb_time_gate` were
+  run with coverage: every unit is at 91.8 % of lines or more over those
+  runs, and 124 of the 158 covergroup bins were hit (`doc/verification.rst`
+  lists the empty ones). The other 25 top-level tests, among them the
+  throughput tests, and 14 of the 16 unit testbenches were not run with
+  coverage. A full run would take well over an hour, so CI does not run
+  `make coverage`.
+- Planted faults: 122 rows, none waived. Eight rows dropped earlier when
+  their lines changed are back on the lines that now do their jobs, and the
+  fault that M12 once ran on (the reset value of the time step request) is
+  back as M130; `doc/verification.rst` lists what was moved, rewritten and
+  restored. M58, waived before, is killed since the statistics pipeline's
+  stale-bit fix. M47 is proved equivalent.
 - Stream filtering: an identified frame whose own filter is disabled is not
   passed to a wildcard filter. A filter write takes 5 cycles. A flood on one
   meter commits at least 14 frames in 16 cycles.
 - `tb_commit` passes seeds 1 to 8 with its reworked stimulus; its seed 6
   failed before on its end-of-run cut-through thresholds, which were not
-  changed. `tb_mgmt` failed before when its random stream was shifted, with
-  `TBL_ERR` set after a command the model expects to succeed; two shifted
-  seeds tried since pass, and the case is not traced.
-- A statistics read can return a count from before a clear. In a trace of
-  `bj_mgmt_stat_ram` alone, with a clear, an update of a row in the next cycle
-  and a second clear one cycle later together with a read of that row, the
-  read returns the row's count from before the first clear, because the
-  update cleared the row's stale bit and was then dropped by the second
-  clear. The read's handshake is one cycle after the first clear, so the
-  specification wants the cleared count. It was not reproduced through the
-  register port and no test covers it.
+  changed. `tb_mgmt`'s failure under a shifted random stream was in its
+  model, which left out the first command's `TBL_ERR` when two table
+  commands came back to back. It now passes `+seed=1` to `15` and `18`.
+- `tb_fwd_learn` fails its check "learn fields of a new SA" with `+seed=2`,
+  `8` and `9`, with and without its new aging checks. The suite's default
+  stream passes, and the failure is not traced.
 - The testbench's receive MAC model keeps one FIFO per side; if the
   specification's FIFO size per port means one FIFO for both sides, the
   model's check is looser than that.
@@ -274,4 +275,3 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   Longer bursts are dropped at receive as `RX_DROP_COMMIT_FULL`.
 - At 65-octet frames a transmit side needs 8 cycles a frame against a wire time
   of 8.7 at 25 Gb/s, so one more cycle in that path would break line rate.
-- `tb_fwd_learn` does not notice when the hit bits of one FDB way are lost.
