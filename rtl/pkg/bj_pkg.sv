@@ -2,8 +2,8 @@
 //
 // Sizes default to the full product. A layout run at reduced size defines
 // BJ_REDUCED, which shrinks the memories but keeps every interface the same.
-// Proofs define BJ_FORMAL for 2 ports of 2 classes, a buffer of 32 cells and
-// a pool of 16 descriptors.
+// Proofs define BJ_FORMAL for 2 ports of 2 classes, a buffer of 32 cells,
+// a pool of 16 descriptors and gate lists of 4 entries.
 
 package bj_pkg;
 
@@ -119,7 +119,9 @@ package bj_pkg;
   localparam logic [NS_W-1:0] NS_PER_SEC = 32'd1_000_000_000;
 
   // Scheduled traffic
-`ifdef BJ_REDUCED
+`ifdef BJ_FORMAL
+  localparam int GCL_ENTRIES = 4;
+`elsif BJ_REDUCED
   localparam int GCL_ENTRIES = 16;
 `else
   localparam int GCL_ENTRIES = 256;
@@ -131,7 +133,11 @@ package bj_pkg;
   localparam logic [TTC_W-1:0] TTC_NEVER = '1;
   localparam int NUM_SGATES = 64;
   localparam int SGATE_W = $clog2(NUM_SGATES);
+`ifdef BJ_FORMAL
+  localparam int SGCL_ENTRIES = 4;
+`else
   localparam int SGCL_ENTRIES = 32;
+`endif
   localparam int SGCL_IDX_W = $clog2(SGCL_ENTRIES);
 
   // Per-stream filtering and policing
