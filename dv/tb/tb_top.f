@@ -14,3 +14,4 @@ rtl/tx/bj_tx_fit_pkg.sv
 rtl/tx/bj_tx_assert_lag.sv
 rtl/tx/bj_tx_assert_select.sv
 rtl/tx/bj_tx_assert_express.sv
+rtl/time/bj_gate_assert_cycle.sv

@@ -148,6 +148,7 @@ module bj_gate_list
   logic swap_valid_q;
   logic [RowW-1:0] swap_row_q;
   logic walker_stop;
+  logic cct_load;
   logic pend_visible;
   logic pend_bank;
   logic main_swap;
@@ -176,6 +177,7 @@ module bj_gate_list
   assign pend_visible = (phase_q == PhasePend || self_pend_q) && !cancel_q;
   assign pend_bank = self_pend_q ? oper_sel_q : !oper_sel_q;
   assign walker_stop = !enable_q || set_stop_i;
+  assign cct_load = phase_q == PhaseMathRun && math_done_i || shift_i && step_have_q;
   assign main_swap = main_fire_swap;
   assign real_swap = main_swap && !self_pend_q;
 
@@ -312,7 +314,9 @@ module bj_gate_list
       if (advance_fire_swap) advance_swapped_q <= 1'b1;
       if (main_swap) begin
         advance_swapped_q <= 1'b0;
-        self_pend_q       <= 1'b0;
+        // A step taken in the cycle of the swap must not be lost, so its new
+        // cycle start stays pending as a restart of the list just started
+        self_pend_q       <= shift_i && step_have_q;
         if (!self_pend_q) begin
           phase_q        <= PhaseIdle;
           oper_sel_q     <= !oper_sel_q;
@@ -368,8 +372,10 @@ module bj_gate_list
         swap_valid_q <= 1'b0;
       end
       // The row and the change times are stale until the fetch that follows
-      // every new change time
-      if (!pend_visible) swap_valid_q <= 1'b0;
+      // every new change time. We drop the row as the change time loads,
+      // because the walkers are still armed with the old time in the next
+      // cycle and would swap to the new list there.
+      if (!pend_visible || cct_load) swap_valid_q <= 1'b0;
     end
   end
 
