@@ -1319,6 +1319,51 @@ seconds. The hold is proved at selection only. That the editor keeps a
 preemptable first beat back under a hold is the unit assertion
 ``EditNoOfferUnderBlock``, checked in simulation.
 
+The gate engine's cycle-boundary rule is stated by ``bj_gate_assert_cycle``
+(``rtl/time/``), which is bound into every ``bj_gate_walker``. It keeps its
+own record of the running cycle, the start and cycle time taken when the
+walker loads entry 0. Entry 0 may be loaded only when the time of the next
+cycle has reached the end of that cycle (start plus cycle time) or, for a swap
+or the restart after a step, the change time of the list. Inside a cycle the
+entries must advance one at a time and never past the last one.
+``tb_time_gate``, ``tb_gate_dense`` and the top-level testbench bind it into
+the main and advance walkers of every list. Before the fixes below,
+``tb_time_gate`` passed with it at seed 1 with the same 18,750,137 checks.
+With them, ``tb_gate_dense`` passes with it at seed 1 (32,562,421 checks).
+
+The harness ``dv/formal/bj_fv_gate_cycle.sv`` runs one stream gate list with
+``BJ_FORMAL`` (4 entries) on its own ``bj_gate_calc``, with 64-bit times.
+Register and table accesses, the admin parameters, the change times from the
+schedule calculator, steps, sets and the increment are free, within the
+handshakes of ``bj_gate_params``. The copy answers in the cycle after the
+request, a calculator job is granted only when asked for and ends only after
+its grant, and register accesses are three cycles apart. Because the change
+times are free, the roll-forward in ``bj_gate_math`` is not covered, and the
+result would cover the list, walker and calculator for any change time they
+are given. The base case passes to depth 12 in about 30 s, and a bounded run
+went through 22 cycles without a failure in 21 minutes. The proof does not
+decide yet, so there is no ``gate_cycle.sby``. With the assertions of the rule
+alone, and before the fixes below, PDR proved ``CycleNextInList`` in 2 minutes
+but had not decided ``CycleStartOnBoundary`` after 15 minutes on a loaded
+machine. With the invariants in the harness (the walker's slots against the
+record, one job in flight and each calculator stage against the walker) PDR
+had proved 29 of the 40 assertions after 20 minutes, ``CycleNextInList`` among
+them but not ``CycleStartOnBoundary``. k-induction of depth 12 fails on the
+invariant of the slot that follows the cycle end within one increment. Until
+it decides, the rule is checked by simulation only.
+
+The first bounded run found a race between a step and a swap in
+``bj_gate_list``, and reading the code for it showed a second one. In the
+cycle after a new change time was loaded, the walkers were still armed with
+the old one while the row of entry 0 still read as valid. A restart due in
+that cycle then loaded the new list at the old time and dropped the step's new
+cycle start. A config change whose change time arrives one cycle before a
+pending restart would have taken effect at the restart in the same way. The
+row is now dropped in the cycle the change time loads. A swap in the very
+cycle that the counter moves also cleared the restart that the step had just
+staged, so the list kept its old alignment after the step. The list now keeps
+that restart pending on the list it has just started.
+
 The same rules are also concurrent assertions in bound checker modules, so
 the full-size unit testbenches check them. ``bj_cq_assert``
 (``rtl/cq/bj_cq_assert.sv``, bound into ``bj_queue_manager`` by
@@ -1388,6 +1433,11 @@ the tree), and each failed there.
      - A lane reads the row of cell 0 as well, so cell 2 comes back from
        the chain a second time
      - Fails in the base case at step 4
+   * - ``bj_fv_gate_cycle`` (bounded, no job yet)
+     - The walker arms the first start of a list 1 ns before its change
+       time, so the list can start one clock early
+     - A bounded run without the invariants fails at step 6 on
+       ``CycleStartOnBoundary``
 
 The ``fwd_arbiter`` bounds are exact. With ``BJ_FV_TIGHT_EXPRESS`` the
 express bound is 12 and with ``BJ_FV_TIGHT_PREEMPT`` the preemptable bound
