@@ -234,8 +234,13 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   (`bj_cq_assert`): a shadow harness of the queue manager holds to step 8
   in a bounded run but its induction did not decide within 25 minutes. Cell
   ownership in the receive contexts, commit and the queues is checked in
-  simulation only. The gate engine's cycle-boundary rule is not proved, and
-  hold is proved at selection only.
+  simulation only. The gate engine's cycle-boundary rule is not proved: it
+  is checked in simulation by `bj_gate_assert_cycle` in every list's walkers,
+  bound into the gate testbenches and the top-level testbench, and its formal
+  harness (`dv/formal/bj_fv_gate_cycle.sv`, no job yet) holds for 22 cycles
+  in a bounded run without deciding. That harness found a race between a step
+  and a swap in the gate list, which is fixed. Hold is proved at selection
+  only.
 - Coverage: `make coverage` was run in part. Its top-level build now takes
   about 10 minutes, and 45 of the 70 top-level tests and `tb_time_gate` were
   run with coverage: every unit is at 91.8 % of lines or more over those
