@@ -213,8 +213,20 @@ not cover that case.
 
 At a frame start cells 0 and 1 come from staging, and the reads of cells 2
 and 3 are issued in the start cycle, ahead of any staging read that is still
-waiting. The row of cell 2 is back within 13 cycles of the start, about 4
-cycles before the first beat of cell 2 is due at 25 Gb/s. Every later read
+waiting. The row of cell 2 is back within 13 cycles of the start. By the
+count below that is not soon enough at 25 Gb/s. The first beat leaves 4 cycles after the start, a
+returned row takes 5 cycles to reach the MAC, and the first beat of cell 2 is
+due 8 beats (13 cycles) after the first, so the row must be back by about 12
+cycles after the start. A popped frame needs it 2 cycles sooner, because the
+last beat out of cell 1 already takes 4 octets of cell 2. A side whose cell 2
+read waits close to its 9-cycle bound can therefore run dry at octet 128, or
+at octet 112 when popped, and ``start_align`` fails that way
+(``dv/tests/known_failures.txt``). The margin of 13 cycles was worked out
+without the 5 cycles from row to MAC. ``tb_tx_port_net``, whose bank model
+grants every urgent read after exactly 9 cycles, does not show the gap, and
+why it differs from the top-level trace is not known yet.
+
+Every later read
 is issued in the cycle the row that names it returns. A side whose every
 urgent read waits the full 9 cycles gets a row every 12 cycles on each of
 its two reads, one row per 6 cycles in all, which is faster than the wire.
