@@ -164,8 +164,18 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   started first moved the failure to octet 176. There the side's cell 3 read,
   which waits in the second request register on the express side's read
   stream, stays behind the express side's own urgent read. Letting that read
-  take the stream moved the failure back to octet 112, on port 2, which is
-  not traced. Neither change is in this tree.
+  take the stream moved the failure back to octet 112, on port 2, whose
+  cell 2 read was granted inside its bound. By the count now in
+  `doc/interface.rst` ("At a frame start"), the 13-cycle turnaround of the
+  cell 2 read leaves no margin, because a row takes 5 cycles to reach the
+  MAC, so the read bounds themselves are too loose at a frame start. Neither
+  change is in this tree.
+- `start_align` at seed 7 (not a suite seed) fails the `LagFitExact`
+  assertion on port 2: the checker looks at a front entry that holds no
+  frame, whose descriptor (`desc_q` in `bj_tx_stage`, not reset) holds random
+  start-up values, and its 14-bit length wraps. The design is not affected,
+  because only a staged entry is selected, but the checker can fail a test
+  on other seeds too. It is not fixed.
 - Transmit read bounds: each side keeps two reads waiting at the banks at
   once (the second on the other side's read stream), and `tb_tx_port_net`
   shows no side running dry with every urgent read granted at its 9-cycle
