@@ -1333,6 +1333,18 @@ when CI stopped them two hours later.
        accepts only destinations it asked for and flags a tail drop for each
        other one, and each queue's frame count equals the copies accepted
        less the copies popped.
+   * - ``queue_free``
+     - ``bj_qm_free`` with ``BJ_FORMAL`` (16 entries, the first 4 held as
+       queue tails from reset), free takes and returns
+     - An entry handed out is never one the harness holds, the free count
+       equals the entries it does not hold, and a return always finds the
+       RAM ready. Returns come from the harness, only of entries it holds.
+   * - ``queue_order``
+     - ``bj_queue_manager`` with ``BJ_FORMAL``, frame thresholds of 6 or
+       below, free enqueues and pops
+     - Every pop shows the oldest copy accepted into its queue and not yet
+       popped, and each queue's frame count equals its copies. The free list
+       is assumed to offer free entries only, which ``queue_free`` proves.
    * - ``tx_express_select``
      - ``bj_tx_select``, free inputs, with a side open when it is idle or
        down to its last beat
@@ -1467,8 +1479,8 @@ and pass.
 Planted faults and tighter bounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each new job was rerun on an edited copy of its unit (in ``build/``, never in
-the tree), and each failed there.
+Each new job was rerun on an edited copy of its unit (outside the tree), and
+each failed there.
 
 .. list-table::
    :header-rows: 1
@@ -1527,6 +1539,16 @@ the tree), and each failed there.
        time, so the list can start one clock early
      - A bounded run without the invariants fails at step 6 on
        ``CycleStartOnBoundary``
+   * - ``queue_free``
+     - The read pointer of the return RAM no longer steps, so a returned
+       entry is read out again
+     - PDR fails at step 14 on the invariants that place every free entry
+   * - ``queue_order``
+     - A queue links a copy into its empty head cache while older copies
+       are still in the entry RAM
+     - A bounded run of the harness to depth 10 fails at step 7 on the
+       invariants of the queue and of the refills in flight. The job itself,
+       with a base case of 3 steps, reports it only as a failed induction.
 
 The ``fwd_arbiter`` bounds are exact. With ``BJ_FV_TIGHT_EXPRESS`` the
 express bound is 12 and with ``BJ_FV_TIGHT_PREEMPT`` the preemptable bound
@@ -1539,7 +1561,7 @@ The older rules are concurrent assertions in the units themselves
 ``SelStartGateOpen`` and the rest), which every simulation checks, and
 ``tb_buffer_manager`` checks the bank bounds on every handshake.
 
-The proofs are per unit and do not yet cover the order of the queues. We ran
+The first tries at the order of the queues did not decide. We ran
 the queue manager harness with one tracked enqueue and a count of the copies
 ahead of it in each queue, and with a free count that must account for every
 queued copy and pending return. PDR had decided neither after about seven
@@ -1547,34 +1569,54 @@ minutes of CPU time, even with the frame thresholds held at 2, because the
 order needs the length of each linked list in the entry RAM and the free count
 needs the pending return of every queue.
 
-We then tried a complete shadow of the unit at the formal size. The harness
-keeps a FIFO per queue of the copies accepted into it (fanout and edit
-included), checks every pop against the head of that FIFO, and keeps the owner
-of each of the 16 entries (free, the tail of a queue, linked, or held in a
-head cache or a pending return). For induction it states where the unit keeps
-every copy and entry: the head caches, the rows walked from each head to its
-tail (parked writes and the write in the request stage of the entry RAM
-included), the refills in flight, the copy still to be linked, and every stage
-of the free list, whose entries are compared pairwise. It compares the fields
-a copy carries through the unit (tag, cells, fanout, edit, class and cut flag)
-and holds the frame thresholds at 6 or below, so that two full queues still
-drain the pool. Every property holds in a bounded run to step 8 (step 9 had
-not finished after 15 minutes), and a copy of the queue that links into an
-empty head cache while older copies are still in the entry RAM fails at
-step 7. The induction did not decide in time on the shared machine.
-k-induction at depth 4 was still in its last step after 25 minutes, and PDR
-had proved 4 of the 15 properties after 6 minutes. The last
-counterexample to induction at depth 3 came from the park of the entry RAM,
-and the harness now states that a parked write drains before the refill of its
-own entry completes. We expect that to hold at this size, because a bank has
-two rows and a row under refill is not read again, so no bank is read in three
-cycles running. The harness is not in the tree, because a job that does not
-decide fails ``make formal``.
+The order proof is now split at the free list, in the same way as the cell
+ownership proofs. ``queue_free`` takes ``bj_qm_free`` alone, and its harness
+plays the linker and the queues. It takes an entry only when one is offered
+and returns only entries it holds. Its invariants place every free entry in
+exactly one stage (the RAM slots between the two pointers, the three read
+stages, the bump stages and the ahead FIFO), never in the harness's hands and
+never above the bump pointer, and allow at most one parked return.
+k-induction with bitwuzla proves it in about 2 minutes.
 
-Until it closes, order and no loss are checked by simulation only
-(``bj_cq_assert`` and the unit's own ``PopInOrder``), as are the ownership of a
-cell outside the buffer manager (in the receive contexts, commit and the
-queues) and the gate engine's cycle-boundary rule.
+``queue_order`` takes the whole unit and assumes of its free list only what
+``queue_free`` proves, namely that an offered entry is free in the harness's
+map of owners. Both maps change on the same take and return, so the two jobs
+together cover the unit. The harness keeps a FIFO per queue of the copies
+accepted into it (fanout and edit included), checks every pop against the
+head of that FIFO, and keeps the owner of each of the 16 entries (free, the
+tail of a queue, linked, or held in a head cache or a pending return). For
+induction it states where the unit keeps every copy and entry: the head
+caches, the rows walked from each head to its tail (parked writes and the
+write in the request stage of the entry RAM included), the refills in flight
+and the copy still to be linked. A parked write drains before the refill of
+its own entry completes. The harness states this for each stage of the
+refill from the bank of the read in the bank stage and the bank of the refill
+issued in the same cycle, and a write at the head of the park may still wait
+one cycle while the refill is in its second stage. A queue with a refill in
+flight has no pending return. The counterexamples to induction at depth 3
+came from these two rules. The park rule for the second stage was too
+strict, and the rule for a refill in flight was missing.
+
+The frame thresholds are held at 6 or below, which still lets two full queues
+take the whole pool of 12 entries. To keep the job small, only the low two
+bits of the tag are compared, together with the cells, fanout, edit and cut
+flag. The unit never reads the tag, so a lost, repeated or swapped copy
+shows with two tag values as it would with 256. The job runs a single
+engine, k-induction at depth 3 with bitwuzla, which proves it in 7 to 10
+minutes on the shared machine (about 4 with the thresholds held at 3). A cover run of the harness
+reaches a pop from a full queue while another copy links (step 11), a refill
+answered from the park (step 13) and a pop of a cut-through copy (step 3),
+so the assumptions do not rule these out.
+
+Before the split the free list was part of the order job, with thresholds up
+to 6 and the full tag. k-induction at depth 4 was then still in its last step
+after 25 minutes, and PDR had proved 4 of the 15 properties after 6 minutes.
+
+The order is proved at the formal size only. At full size, order and no loss
+are checked by simulation (``bj_cq_assert`` and the unit's own
+``PopInOrder``), and the ownership of a cell outside the buffer manager (in the
+receive contexts, commit and the queues) and the gate engine's cycle-boundary
+rule are checked by simulation only.
 
 The express bound (section "Prefetch and express delay" of
 ``doc/interface.rst``) is proved in three jobs that meet at the start of the
