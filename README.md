@@ -240,11 +240,12 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   earlier single-unit proofs. The express harnesses copy the few adapter
   lines that form the eligibility instead of instantiating the adapter, and
   a cut-through frame is left out because it also waits for its ingress
-  lead. Queue order and no loss are checked in simulation only
-  (`bj_cq_assert`): a shadow harness of the queue manager holds to step 8
-  in a bounded run but its induction did not decide within 25 minutes. Cell
-  ownership in the receive contexts, commit and the queues is checked in
-  simulation only. The gate engine's cycle-boundary rule is not proved: it
+  lead. Queue order and no loss, multicast copies included, are proved at
+  the formal size with frame thresholds of 6 or below (`queue_free` and
+  `queue_order`, which meet at the free list), comparing the low 2 bits of
+  each copy's tag with its other fields, and checked at full size in
+  simulation (`bj_cq_assert`). Cell ownership in the receive contexts,
+  commit and the queues is checked in simulation only. The gate engine's cycle-boundary rule is not proved: it
   is checked in simulation by `bj_gate_assert_cycle` in every list's walkers,
   bound into the gate testbenches and the top-level testbench, and its formal
   harness (`dv/formal/bj_fv_gate_cycle.sv`, no job yet) holds for 22 cycles
