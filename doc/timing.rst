@@ -559,6 +559,15 @@ a load average near 20, so the times are wall times under that load.
      - 1,000
      - 67
      - ``u_stats`` 194,214, ``u_regs`` 28,123, ``u_ts`` 28,030
+   * - ``bj_psfp``
+     - 4975fbd
+     - 400,596
+     - 300,000
+     - 83 min
+     - 1,267
+     - 1,277
+     - 67 (59 on the netlist)
+     - ``u_sid`` 332,035, ``u_gate`` 29,031, ``u_meter`` 23,620
 
 The forwarding pipeline was 292,426 cells before. Its netlist WNS comes from
 ``init_done_o`` driving the write data of the four hit-bit tiles before any
@@ -575,13 +584,18 @@ the class and receive counter RAM wrappers (``u_class_ram`` and
 ``s_axil_awaddr_i`` through the register decode into ``cfg_o`` in
 ``u_regs`` (46 cells), with 283,635 cells after buffering and a TNS of 0.
 
-``make synth-unit`` of ``bj_psfp`` waited for a free synthesis slot for two
-hours and was then withdrawn, so it has no figure after the rework yet. Its
-last measured figure is that of the unit table above (475,241 cells). In
-``u_sid`` the flops now hold 242 bits per entry (valid, key and care bits)
-and feed only the compare, so the next run
-will show how far the compare and the write enables of those 62,000 flops
-still lie above the budget of ``bj_psfp``.
+``bj_psfp`` is 400,596 cells, down from 475,241, and still 100,596 over its
+budget. Its run shared the machine with a CI run, so the Yosys time is a
+wall time under a load average between 10 and 15. Stream identification
+(``u_sid``) is 332,035 of the cells, and about 67,000 of them are its flops,
+which now hold only the 242 bits per entry (valid, key and care bits) that
+feed the compare. We have not split the rest of ``u_sid`` further. We
+expect the per-entry compare and the write enables of those flops to be
+most of it, and the unit to stay over budget until the keys move into RAM
+and are compared by fewer engines.
+The unit meets timing. Its worst path runs from ``pol_req_i`` to
+``pol_hold_o`` (8 cells), an input to output path, with 439,634 cells after
+buffering and a TNS of 0.
 
 Buffer manager and commit after the area rework
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -667,11 +681,16 @@ an input to output path.
      - the 18 end-record FIFOs 49,482, ``u_ct`` 13,325, the contexts'
        own logic 6,898. The two result RAMs are 8 register-file tiles
 
-The reworked buffer manager has not been through ``make synth-unit`` yet, so
-whether it meets its budget is open. The two crossbars alone (the 18-way write select in each of
+``make synth-unit UNIT=bj_buffer_manager`` on commit 4975fbd (83 minutes of
+Yosys wall time on a machine that was also running CI) gives 325,982 cells,
+down from 443,347 and 25,982 over the budget. The eight banks are now 13,548
+to 13,988 cells each (109,572 in all), admission 42,415, the allocator
+10,602 and the discard engine 1,787, and the unit's own top level, which
+holds the row select of the 18 readers, 161,606. The two crossbars alone (the 18-way write select in each of
 the eight banks and the eight-way read select for each of the 18 readers)
 have 8 x 18 x 630 = 90,720 crossing points each, which took 1.6 (read) and
-2.5 (write) cells per point before the rework, so we expect the buffer manager to stay above 300,000
+2.5 (write) cells per point before the rework and now take at most about 1.8 (read)
+and 1.0 (write), so we expect the buffer manager to stay above 300,000
 cells until writers or readers share select lanes, for example one write
 lane per port for its two receive contexts. That changes the write
 arbitration and its wait bound, so it needs its own review and proof.

@@ -136,8 +136,8 @@ idle wire (`doc/verification.rst`).
 
 Timing after synthesis is in `doc/timing.rst`. After buffering, forwarding
 (1,353 ps), commit (889 ps) and the transmit port (592 ps) meet timing on
-their own after their rework, as do the queue manager (825 ps) and
-management (1,000 ps) on the current RTL, and the receive adapter (991 ps)
+their own after their rework, as do the queue manager (825 ps),
+management (1,000 ps) and stream filtering (1,277 ps) on the current RTL, and the receive adapter (991 ps)
 did on earlier RTL (`make synth-unit`). The queue manager now takes an
 accepted copy into its counts one cycle late, which took it from 712 ps short
 to 825 ps of slack. The whole switch was linked by `make synth` but not
@@ -209,16 +209,17 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   | Receive adapter, network port | 48,979 | 60,000 | current |
   | Queue manager | 100,070 | 120,000 | current |
   | Transmit port, network port | 135,775 | 100,000 | current, a miss after two reworks |
-  | Buffer manager (`make synth`) | 443,347 | 300,000 | before the row select change |
-  | Stream filtering (`make synth`) | 482,660 | 300,000 | before the identification rework |
+  | Buffer manager | 325,982 | 300,000 | current, after the row select change |
+  | Stream filtering | 400,596 | 300,000 | current, after the identification rework |
   | Management | 262,234 | 200,000 | current, after the statistics rework |
   | Gate engine | 1,075,112 | 150,000 | current, a miss after two reworks |
 
-  The buffer manager and stream filtering were reworked after these runs,
-  but their synthesis did not finish on the shared machine, so they have no
-  figure yet. Management is still 62,234 cells over its budget after the
-  statistics rework, and its statistics block is 194,214 of them
-  (`doc/timing.rst`). The gate engine is seven times over its budget
+  After one rework each, the buffer manager is 25,982 cells over its budget,
+  with 161,606 cells in its own top level, which holds the row select of
+  the 18 readers, and about 13,700 in each of its eight banks;
+  stream filtering is 100,596 over, with 332,035 cells in stream
+  identification; and management is 62,234 over, with 194,214 cells in its
+  statistics block (`doc/timing.rst`). The gate engine is seven times over its budget
   after two reworks, and its Yosys run took 2,721 s of processor time against
   a target of 30 minutes: every list still holds two 64-bit slot times with
   their comparators, and every port list its eight time-to-close
