@@ -686,7 +686,11 @@ Yosys wall time on a machine that was also running CI) gives 325,982 cells,
 down from 443,347 and 25,982 over the budget. The eight banks are now 13,548
 to 13,988 cells each (109,572 in all), admission 42,415, the allocator
 10,602 and the discard engine 1,787, and the unit's own top level, which
-holds the row select of the 18 readers, 161,606. The two crossbars alone (the 18-way write select in each of
+holds the row select of the 18 readers, 161,606. It meets timing: the
+netlist WNS is 5 ps, on a path from a bank's read count row through 28 cells
+into its free list, and after buffering (373,794 cells) the WNS is 385 ps,
+from ``rd_req_i`` through the arbitration to ``rd_ready_o`` (31 cells), with
+a TNS of 0 and 67 ps of hold slack (48 on the netlist). The two crossbars alone (the 18-way write select in each of
 the eight banks and the eight-way read select for each of the 18 readers)
 have 8 x 18 x 630 = 90,720 crossing points each, which took 1.6 (read) and
 2.5 (write) cells per point before the rework and now take at most about 1.8 (read)
