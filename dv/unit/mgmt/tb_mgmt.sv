@@ -1486,21 +1486,14 @@ module tb_mgmt;
       check(!awvalid || (awready && wready), {what, ", STATS_CLEAR not taken in its cycle"});
       check(!arvalid || arready, {what, ", read not taken in its cycle"});
       if (k <= last) begin
-        if (rx_group) begin
-          seen_clear[k]  = dut.u_stats.u_rx_ram.clear_i;
-          seen_update[k] = dut.u_stats.u_rx_ram.op_valid_i && !dut.u_stats.u_rx_ram.op_read_i &&
-              int'(dut.u_stats.u_rx_ram.op_row_i) == RaceRow;
-          seen_read[k]   = dut.u_stats.u_rx_ram.op_valid_i && dut.u_stats.u_rx_ram.op_read_i &&
-              int'(dut.u_stats.u_rx_ram.op_row_i) == RaceRow;
-        end else begin
-          seen_clear[k] = dut.u_stats.u_filter_ram.clear_i;
-          seen_update[k] = dut.u_stats.u_filter_ram.op_valid_i &&
-              !dut.u_stats.u_filter_ram.op_read_i &&
-              int'(dut.u_stats.u_filter_ram.op_row_i) == RaceRow;
-          seen_read[k] = dut.u_stats.u_filter_ram.op_valid_i &&
-              dut.u_stats.u_filter_ram.op_read_i &&
-              int'(dut.u_stats.u_filter_ram.op_row_i) == RaceRow;
-        end
+        bit ram_clear = rx_group ? dut.u_stats.u_rx_ram.clear_i : dut.u_stats.u_filter_ram.clear_i;
+        bit ram_op = rx_group ?
+            dut.u_stats.u_rx_ram.op_valid_i && int'(dut.u_stats.u_rx_ram.op_row_i) == RaceRow :
+            dut.u_stats.u_filter_ram.op_valid_i && int'(dut.u_stats.u_filter_ram.op_row_i) == RaceRow;
+        bit ram_read = rx_group ? dut.u_stats.u_rx_ram.op_read_i : dut.u_stats.u_filter_ram.op_read_i;
+        seen_clear[k]  = ram_clear;
+        seen_update[k] = ram_op && !ram_read;
+        seen_read[k]   = ram_op && ram_read;
       end
       if (rvalid) begin
         value = rdata;
