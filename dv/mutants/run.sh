@@ -92,16 +92,23 @@ PY
 }
 export -f run_one
 export WORK=$work
+# Most of a copy's generated C++ is the same as the first copy's of the same
+# bench, so a compiler cache saves about half of every later build
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR=$(cd "$work" && pwd)/ccache CCACHE_BASEDIR=$(cd "$work" && pwd) CCACHE_NOHASHDIR=1
+fi
 # Benches that run for minutes: their rows start first, so that the last rows
-# to finish are short ones
+# to finish are short ones. Then one row of every other bench, which fills the
+# compiler cache for the rest
 export SLOW_TBS="tb_time_gate tb_gate_dense"
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
   [ "$units" = "  " ] || [[ "$units" == *" $unit "* ]] || continue
-  slow=1
+  slow=2
   [[ " $SLOW_TBS " == *" ${test%%:*} "* ]] && slow=0
   printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$slow" "$id" "$file" "$line" "$old" "$new" "$test"
-done | sort -s -t$'\t' -k1,1 | while IFS=$'\t' read -r slow id file line old new test; do
+done | awk -F'\t' -v OFS='\t' '$1 == 2 && !seen[$7]++ { $1 = 1 } { print }' |
+  sort -s -t$'\t' -k1,1 | while IFS=$'\t' read -r slow id file line old new test; do
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort > "$work/results.txt"
 
