@@ -1395,9 +1395,10 @@ Together ``tx_select`` and ``tx_lag`` give requirement (3) at selection: the
 select proof takes ``fresh`` and ``fit`` as free inputs and shows a start
 needs both, and the lag proof shows what they mean. ``tx_lag`` takes about
 a minute on a loaded machine (16 s of CPU time), the other new jobs a few
-seconds. The hold is proved at selection only. That the editor keeps a
-preemptable first beat back under a hold is the unit assertion
-``EditNoOfferUnderBlock``, checked in simulation.
+seconds. As jobs, the hold and the gate are proved at selection only. The
+same rules at the stream outputs have a harness of the whole port, which does
+not decide yet (see "Hold, gate and express bound at the stream outputs"
+below).
 
 The gate engine's cycle-boundary rule is stated by ``bj_gate_assert_cycle``
 (``rtl/time/``), which is bound into every ``bj_gate_walker``. It keeps its
@@ -1463,9 +1464,20 @@ write skips.
 ``tb_tx_port``) check the fit rule, the freshness and the stable front entry,
 and the other side's class at a start. ``bj_tx_assert_express`` (bound into
 ``bj_tx_port`` by ``tb_tx_port``, ``tb_tx_port_net`` and ``tb_tx_ct``) checks
-the express bound. From the first cycle in which ``exp_eligible_o`` is high,
-the express side must offer the first beat within 8 cycles, and it must never
-offer one without such a wait.
+the express bound, the hold and the gate at the two stream outputs, as the
+MAC sees them. A beat is the first of a frame when the last beat handshake on
+its side was of a last beat, and the frame starts in the cycle that beat's
+``tvalid`` rises (``PortFirstSeen`` checks that this is exactly the adapter's
+own first-beat flag). From the first cycle in which ``exp_eligible_o`` is
+high, the express side must offer the first beat within 8 cycles, and it must
+never offer one without such a wait. No preemptable frame may start while
+``hold_req_o`` is high (``PortNoPreFirstUnderHold``). An express frame, and a
+preemptable frame while preemption has been inactive for 12 cycles, may start
+only while the gate of its class is open (``PortExpressFirstOnOpenGate`` and
+``PortPreFirstOnOpenGate``). The gate checks apply only where the rule can
+hold: the MAC has taken every offered beat within 3 cycles over the last 12,
+every open gate's time to close fell by at most 4 ns a cycle, and a
+preemptable frame did not follow a cycle of hold.
 Cut-through frames are left out, because their first beat also waits for the
 lead of the ingress (section "Cut-through" of ``doc/interface.rst``), which
 can take well over 8 cycles. With the bound lowered to 3 in a copy of the
@@ -1665,6 +1677,115 @@ unreachable states, and PDR had not decided the harness after 18 minutes. A
 single harness of ``bj_tx_select`` and ``bj_tx_adapter`` had not been decided
 by PDR after 25 minutes, nor after 9 minutes with the traffic cut down to
 64-octet unedited frames.
+
+Hold, gate and express bound at the stream outputs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements state the hold, the gate and the express bound as what the
+MAC sees, so ``dv/formal/bj_fv_tx_port.sv`` takes ``bj_tx_port`` as built
+(network port 0 with ``BJ_FORMAL``, so 2 classes and 32 cells) and watches
+only its ports. As in the checker, a beat is the first of a frame when the
+last beat handshake on its side was of a last beat, and the frame starts in
+the cycle that beat's ``tvalid`` rises. A define selects the property.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Define
+     - Property
+     - Environment beyond the common one
+   * - ``BJ_FV_HOLD``
+     - No preemptable frame starts while ``hold_req_o`` is high.
+     - None
+   * - ``BJ_FV_GATE``
+     - An express frame, and a preemptable frame while preemption has been
+       inactive for 12 cycles, starts only while the gate of its class is
+       open. A preemptable frame that starts in the cycle after a hold is
+       left out.
+     - Each side carries one class. The MAC takes every offered beat within
+       3 cycles. A gate is open exactly while its time to close is above 0,
+       and an open gate's time to close falls by at most 4 ns a cycle.
+   * - ``BJ_FV_EXPRESS``
+     - An express frame starts within 8 cycles of the first cycle of
+       ``exp_eligible_o``, counted as ``bj_tx_assert_express`` counts, and
+       never without such a cycle.
+     - None
+
+The common environment constrains only the port's inputs. Each class sends
+frames of one length, chosen freely at reset from 64 to 1,024 octets, with
+every edit, yellow marking and timestamp request. A frame's cells are
+numbered by its class and its index in the frame, so the read model can
+answer any read with a row that fits the frame (next pointers, first and last
+flags, octet count), and the payload is free. The model answers every read
+exactly ``RD_LAT`` cycles after its handshake, and ``rd_ready`` is free. The
+hold from software and from the schedule, the gate state, the preemption
+status and the MAC's ``tready`` are free. ``PORT_PREEMPT`` and the speed are
+free but held from reset, the shaper is off, and there are no cut-through
+claims or cut-through descriptors, so cut-through frames are out of all three
+properties.
+
+None of the three is decided yet, so none is a job of ``make formal``, and
+the selection-level jobs above stay: ``tx_select`` and ``tx_lag`` for the
+hold and the gate, and ``tx_express_select``, ``tx_stage`` and ``tx_express``
+for the express bound. On the shared machine (load about 45) ABC's PDR ran
+for 30 minutes on the gate and the express bound and on the hold with frames
+of at most 128 octets (``BJ_FV_SHORT``), and for 15 minutes on the hold
+itself. It reached frames 11 to 15 with thousands of clauses per frame and
+had decided none of them. With bitwuzla at depth 12, the induction step of
+k-induction on the hold had not finished after 15 minutes. The harness states
+nothing about the units inside, so k-induction would need invariants. An
+editor halfway through a frame that the MAC's view has already ended is
+unreachable, for example, but such a state can last as long as ``tready``
+stays low. The invariants would be those of ``tx_express`` and ``tx_stage``
+and more, and they would name the internals of the reader, fetcher and
+editor, which are being reworked. The bounded runs are ``dv/formal/bounded/tx_port_hold.sby``,
+``tx_port_gate.sby`` and ``tx_port_express.sby`` (``smtbmc yices``, not part
+of ``make formal``). They found no counterexample in the first 24 cycles
+after reset for the express bound (12 minutes of CPU time), in the first 23
+for the hold and in the first 22 for the gate. Those two had not finished
+their next step after five more minutes, about 18 minutes into the run.
+
+Each property fails on a planted fault in an edited copy of the RTL, in a
+bounded run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Fault in the copy
+     - Result
+   * - ``BJ_FV_HOLD``
+     - ``bj_tx_adapter`` no longer keeps the preemptable first beat back
+       (``block_first`` tied low)
+     - Fails at step 12 (32 s of CPU time)
+   * - ``BJ_FV_GATE``
+     - ``bj_tx_select`` no longer applies length-aware gating to the express
+       side
+     - Fails at step 12 on the express gate (35 s of CPU time)
+   * - ``BJ_FV_EXPRESS``
+     - ``bj_tx_select`` makes the express side wait out the hold as well
+     - Fails at step 16 on the bound (53 s of CPU time)
+
+Two cases of the gate rule fail on the design as built, and the property
+leaves them out. Both follow from ``doc/interface.rst`` (sections "Gates and
+hold" and "Length-aware gating"). Without the exception for preemption, a
+bounded run fails at step 12. Preemption is active, and a preemptable frame of
+class 0 is selected at step 8 with 3 ns left to its gate's close, because the
+preemptable side skips length-aware gating while preemption is active.
+Preemption goes inactive in the same cycle, and the frame's first beat is
+offered at step 12 with the gate closed. With preemption still active the
+same start is left to the MAC merge sublayer, which preempts the frame at the
+next hold. A preemptable frame kept back by a hold is offered in the cycle the
+hold falls, whatever its gate shows by then. Without the exception for the
+hold, a bounded run fails at step 20. A preemptable frame selected at step 8,
+while preemption was still sampled active, is kept back by a hold from step
+12 to 19 and offered at step 20 with its gate closed.
+
+The concurrent checks of ``bj_tx_assert_express`` state the same three
+properties for simulation at full size, with the same exceptions for the
+gate. With ``block_first`` tied low in a copy, ``tb_tx_port`` fails on
+``PortNoPreFirstUnderHold`` (together with the older
+``PortNoPreStartUnderHold`` and ``AdapterNoPreOfferUnderHold``).
 
 Coverage
 --------
