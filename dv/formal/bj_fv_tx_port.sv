@@ -16,20 +16,20 @@
 module bj_fv_tx_port
   import bj_pkg::*;
 (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input logic                                    init_done_i,
-    input bj_speed_e                               speed_i,
-    input logic          [NUM_CLASSES-1:0]         preempt_i,
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       init_done_i,
+    input bj_speed_e                                  speed_i,
+    input logic          [NUM_CLASSES-1:0]            preempt_i,
     input logic          [NUM_CLASSES-1:0][LEN_W-1:0] len_i,
-    input bj_port_gate_t                           port_gate_i,
-    input logic                                    hold_i,
-    input logic                                    preempt_active_i,
-    input logic          [NUM_CLASSES-1:0]         head_valid_i,
-    input bj_desc_t      [NUM_CLASSES-1:0]         head_desc_i,
-    input logic          [  NUM_SIDES-1:0]         rd_ready_i,
-    input bj_cell_row_t  [  NUM_SIDES-1:0]         rd_row_i,
-    input logic          [  NUM_SIDES-1:0]         tx_ready_i
+    input bj_port_gate_t                              port_gate_i,
+    input logic                                       hold_i,
+    input logic                                       preempt_active_i,
+    input logic          [NUM_CLASSES-1:0]            head_valid_i,
+    input bj_desc_t      [NUM_CLASSES-1:0]            head_desc_i,
+    input logic          [  NUM_SIDES-1:0]            rd_ready_i,
+    input bj_cell_row_t  [  NUM_SIDES-1:0]            rd_row_i,
+    input logic          [  NUM_SIDES-1:0]            tx_ready_i
 );
 
   localparam int IndexW = CELL_W - 1;
@@ -152,10 +152,10 @@ module bj_fv_tx_port
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         pipe_valid_q <= '0;
-        pipe_addr_q <= '0;
+        pipe_addr_q  <= '0;
       end else begin
         pipe_valid_q <= {pipe_valid_q[RD_LAT-2:0], rd_valid[l] && rd_ready_i[l]};
-        pipe_addr_q <= {pipe_addr_q[RD_LAT-2:0], rd_req[l].addr};
+        pipe_addr_q  <= {pipe_addr_q[RD_LAT-2:0], rd_req[l].addr};
       end
     end
 
@@ -225,7 +225,7 @@ module bj_fv_tx_port
         low_q[s] <= tx_valid[s] && !tx_ready_i[s] ? low_q[s] + 2'd1 : 2'd0;
       end
       active_past_q <= {active_past_q[Recent-2:0], preempt_active_i};
-      hold_past_q <= {hold_past_q[Recent-2:0], hold_req};
+      hold_past_q   <= {hold_past_q[Recent-2:0], hold_req};
     end
   end
 

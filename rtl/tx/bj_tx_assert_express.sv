@@ -6,21 +6,21 @@
 module bj_tx_assert_express
   import bj_pkg::*;
 (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input logic                                    exp_eligible_i,
-    input logic            [  NUM_SIDES-1:0]       start_i,
-    input bj_class_t       [  NUM_SIDES-1:0]       start_class_i,
-    input bj_desc_t        [NUM_CLASSES-1:0]       front_desc_i,
-    input bj_desc_t        [  NUM_SIDES-1:0]       side_desc_i,
-    input logic            [  NUM_SIDES-1:0]       tx_first_i,
-    input logic                                    hold_req_i,
-    input logic                                    preempt_active_i,
-    input bj_port_gate_t                           port_gate_i,
-    input bj_class_t       [  NUM_SIDES-1:0]       busy_class_i,
-    input logic            [  NUM_SIDES-1:0]       tx_valid_i,
-    input logic            [  NUM_SIDES-1:0]       tx_ready_i,
-    input bj_beat_t        [  NUM_SIDES-1:0]       tx_beat_i
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            exp_eligible_i,
+    input logic          [  NUM_SIDES-1:0] start_i,
+    input bj_class_t     [  NUM_SIDES-1:0] start_class_i,
+    input bj_desc_t      [NUM_CLASSES-1:0] front_desc_i,
+    input bj_desc_t      [  NUM_SIDES-1:0] side_desc_i,
+    input logic          [  NUM_SIDES-1:0] tx_first_i,
+    input logic                            hold_req_i,
+    input logic                            preempt_active_i,
+    input bj_port_gate_t                   port_gate_i,
+    input bj_class_t     [  NUM_SIDES-1:0] busy_class_i,
+    input logic          [  NUM_SIDES-1:0] tx_valid_i,
+    input logic          [  NUM_SIDES-1:0] tx_ready_i,
+    input bj_beat_t      [  NUM_SIDES-1:0] tx_beat_i
 );
 
   localparam int Bound = 8;
@@ -91,6 +91,12 @@ module bj_tx_assert_express
   logic hold_req_q;
   logic smooth;
   logic [NUM_SIDES-1:0] ready_kept;
+  logic exp_gate_due;
+  logic pre_gate_due;
+  logic unused_hold;
+
+  // The schedule's hold reaches the check through hold_req_i
+  assign unused_hold = port_gate_i.hold;
 
   always_comb begin
     smooth = 1'b1;
@@ -126,13 +132,13 @@ module bj_tx_assert_express
     end
   end
 
-  `BJ_ASSERT(PortExpressFirstOnOpenGate,
-             first_new[SIDE_EXP] && !side_desc_i[SIDE_EXP].cut && ready_kept[SIDE_EXP]
-             && smooth_past_q == '1 && smooth |-> port_gate_i.open[busy_class_i[SIDE_EXP]])
-  `BJ_ASSERT(PortPreFirstOnOpenGate,
-             first_new[SIDE_PRE] && !hold_req_q && active_past_q == '0 && !preempt_active_i
-             && ready_kept[SIDE_PRE] && smooth_past_q == '1 && smooth
-             |-> port_gate_i.open[busy_class_i[SIDE_PRE]])
+  assign exp_gate_due = first_new[SIDE_EXP] && !side_desc_i[SIDE_EXP].cut
+      && ready_kept[SIDE_EXP] && smooth_past_q == '1 && smooth;
+  assign pre_gate_due = first_new[SIDE_PRE] && !hold_req_q && active_past_q == '0
+      && !preempt_active_i && ready_kept[SIDE_PRE] && smooth_past_q == '1 && smooth;
+
+  `BJ_ASSERT(PortExpressFirstOnOpenGate, exp_gate_due |-> port_gate_i.open[busy_class_i[SIDE_EXP]])
+  `BJ_ASSERT(PortPreFirstOnOpenGate, pre_gate_due |-> port_gate_i.open[busy_class_i[SIDE_PRE]])
 
 endmodule
 
