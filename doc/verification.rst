@@ -1486,7 +1486,9 @@ testbench binds the three transmit checkers too, into every port. With them
 bound, ``preempt_suspend``, ``hold``, ``express_delay``, ``gate_accuracy``,
 ``gate_swap_past``, ``release_cancels_hold``, ``preempt_inactive_hold``,
 ``ct_latency``, ``tput_64`` and ``tput_imix`` were run at their suite seeds
-and pass.
+and pass. That run predates the checks at the stream outputs, which so far
+were run in ``tb_tx_port``, ``tb_tx_port_net`` and ``tb_tx_ct`` (seed 1, all
+pass).
 
 Planted faults and tighter bounds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
