@@ -1470,18 +1470,18 @@ its side was of a last beat, and the frame starts in the cycle that beat's
 ``tvalid`` rises (``PortFirstSeen`` checks that this is exactly the adapter's
 own first-beat flag). From the first cycle in which ``exp_eligible_o`` is
 high, the express side must offer the first beat within 8 cycles, and it must
-never offer one without such a wait. No preemptable frame may start while
+never offer one without such a wait. Cut-through frames are left out of the
+bound, because their first beat also waits for the lead of the ingress
+(section "Cut-through" of ``doc/interface.rst``), which can take well over 8
+cycles. With the bound lowered to 3 in a copy of the checker, ``tb_tx_port``
+fails on ``PortExpressBound``. No preemptable frame may start while
 ``hold_req_o`` is high (``PortNoPreFirstUnderHold``). An express frame, and a
 preemptable frame while preemption has been inactive for 12 cycles, may start
 only while the gate of its class is open (``PortExpressFirstOnOpenGate`` and
 ``PortPreFirstOnOpenGate``). The gate checks apply only where the rule can
 hold: the MAC has taken every offered beat within 3 cycles over the last 12,
 every open gate's time to close fell by at most 4 ns a cycle, and a
-preemptable frame did not follow a cycle of hold.
-Cut-through frames are left out, because their first beat also waits for the
-lead of the ingress (section "Cut-through" of ``doc/interface.rst``), which
-can take well over 8 cycles. With the bound lowered to 3 in a copy of the
-checker, ``tb_tx_port`` fails on ``PortExpressBound``. The top-level
+preemptable frame did not follow a cycle of hold. The top-level
 testbench binds the three transmit checkers too, into every port. With them
 bound, ``preempt_suspend``, ``hold``, ``express_delay``, ``gate_accuracy``,
 ``gate_swap_past``, ``release_cancels_hold``, ``preempt_inactive_hold``,
