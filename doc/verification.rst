@@ -1743,9 +1743,9 @@ and more, and they would name the internals of the reader, fetcher and
 editor, which are being reworked. The bounded runs are ``dv/formal/bounded/tx_port_hold.sby``,
 ``tx_port_gate.sby`` and ``tx_port_express.sby`` (``smtbmc yices``, not part
 of ``make formal``). They found no counterexample in the first 24 cycles
-after reset for the express bound (12 minutes of CPU time), in the first 23
-for the hold and in the first 22 for the gate. Those two had not finished
-their next step after five more minutes, about 18 minutes into the run.
+after reset for the express bound and for the hold (12 and 14 minutes of CPU
+time, 21 and 22 minutes on the clock) and in the first 23 for the gate, whose
+last step had not finished after 35 minutes on the clock.
 
 Each property fails on a planted fault in an edited copy of the RTL, in a
 bounded run.
