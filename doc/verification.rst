@@ -1744,8 +1744,8 @@ editor, which are being reworked. The bounded runs are ``dv/formal/bounded/tx_po
 ``tx_port_gate.sby`` and ``tx_port_express.sby`` (``smtbmc yices``, not part
 of ``make formal``). They found no counterexample in the first 24 cycles
 after reset for the express bound and for the hold (12 and 14 minutes of CPU
-time, 21 and 22 minutes on the clock) and in the first 23 for the gate, whose
-last step had not finished after 35 minutes on the clock.
+time, 21 and 22 minutes on the clock) and in the first 23 for the gate, which
+was stopped by its 40-minute limit in its 24th step.
 
 Each property fails on a planted fault in an edited copy of the RTL, in a
 bounded run.
