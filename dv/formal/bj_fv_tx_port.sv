@@ -12,6 +12,7 @@
 // class is open, for frames under length-aware gating that no hold kept back.
 // BJ_FV_EXPRESS: the first beat of an express frame is offered within 8
 // cycles of the first cycle of exp_eligible_o, and never without one.
+// BJ_FV_SHORT: frames of at most 128 octets.
 
 module bj_fv_tx_port
   import bj_pkg::*;
