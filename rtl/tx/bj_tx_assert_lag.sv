@@ -1,5 +1,5 @@
 // Checks of length-aware gating against the wire time of the front frame,
-// bound into bj_tx_lag by testbenches.
+// bound into bj_tx_port by testbenches.
 
 `include "bj_assert.svh"
 
@@ -12,6 +12,7 @@ module bj_tx_assert_lag
     input bj_speed_e                              speed_i,
     input bj_desc_t  [NUM_CLASSES-1:0]            front_desc_i,
     input logic      [NUM_CLASSES-1:0]            front_change_i,
+    input logic      [NUM_CLASSES-1:0]            front_valid_i,
     input logic      [NUM_CLASSES-1:0][TTC_W-1:0] ttc_i,
     input logic      [NUM_CLASSES-1:0]            fresh_o,
     input logic      [NUM_CLASSES-1:0]            fit_o
@@ -46,21 +47,24 @@ module bj_tx_assert_lag
                !front_change_i[c] |=> $stable(front_desc_i[c].len) && $stable(front_desc_i[c].edit))
     `BJ_ASSERT(LagFreshAfterStages,
                front_desc_i[c].len != '0 && known_q[Stages-1] |-> fresh_o[c] == !changed[c])
+    // An empty front entry keeps whatever descriptor it last held, or none
+    // since reset, so its length can be anything and the fit is not checked
     `BJ_ASSERT(LagFitExact,
-               fresh_o[c] && known_q[Stages-1] |-> fit_o[c] == fits(
+               front_valid_i[c] && fresh_o[c] && known_q[Stages-1] |-> fit_o[c] == fits(
                    front_desc_i[c].len, front_desc_i[c].edit, $past(ttc_i[c], 3), $past(speed_i, 3)
                ))
   end
 
 endmodule
 
-bind bj_tx_lag bj_tx_assert_lag u_tx_assert_lag (
+bind bj_tx_port bj_tx_assert_lag u_tx_assert_lag (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .speed_i       (speed_i),
-    .front_desc_i  (front_desc_i),
-    .front_change_i(front_change_i),
-    .ttc_i         (ttc_i),
-    .fresh_o       (fresh_o),
-    .fit_o         (fit_o)
+    .speed_i       (cfg_i.speed),
+    .front_desc_i  (front_desc),
+    .front_change_i(front_change),
+    .front_valid_i (held),
+    .ttc_i         (port_gate_i.ttc),
+    .fresh_o       (fresh),
+    .fit_o         (fit)
 );
