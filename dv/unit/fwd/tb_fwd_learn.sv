@@ -32,23 +32,27 @@ module tb_fwd_learn;
   bj_fdb_evt_t fdb_evt;
 
   bj_fwd_pipeline dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .init_done_o    (init_done),
-      .cfg_i          (cfg),
-      .hdr_valid_i    (hdr_valid),
-      .hdr_ready_o    (hdr_ready),
-      .hdr_i          (hdr),
-      .res_valid_o    (res_valid),
-      .res_o          (res),
-      .tbl_valid_i    (tbl_valid),
-      .tbl_ready_o    (tbl_ready),
-      .tbl_req_i      (tbl_req),
-      .tbl_rsp_valid_o(tbl_rsp_valid),
-      .tbl_rsp_o      (tbl_rsp),
-      .learn_valid_i  (learn_valid),
-      .learn_i        (learn_req),
-      .fdb_evt_o      (fdb_evt)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .init_done_o      (init_done),
+      .cfg_i            (cfg),
+      .hdr_valid_i      (hdr_valid),
+      .hdr_ready_o      (hdr_ready),
+      .hdr_i            (hdr),
+      .res_valid_o      (res_valid),
+      .res_o            (res),
+      .tbl_valid_i      (tbl_valid),
+      .tbl_ready_o      (tbl_ready),
+      .tbl_req_i        (tbl_req),
+      .tbl_rsp_valid_o  (tbl_rsp_valid),
+      .tbl_rsp_o        (tbl_rsp),
+      .learn_valid_i    (learn_valid),
+      .learn_i          (learn_req),
+      .fdb_evt_o        (fdb_evt),
+      .psfp_look_valid_o(),
+      .psfp_look_key_o  (),
+      .psfp_look_dei_o  (),
+      .psfp_look_i      ('0)
   );
 
   always #1 clk = ~clk;
@@ -472,6 +476,7 @@ module tb_fwd_learn;
     logic [47:0] m2;
     logic [47:0] keys[$];
     int set;
+    int static_set;
     int id;
     int unsigned c;
     int unsigned age_start;
@@ -509,7 +514,8 @@ module tb_fwd_learn;
     snapshot();
     probe(2, unicast_mac(), m1, 1, r);
     if (!r.learn || r.sa != m1 || r.fid != 12'd1 || r.drop != DROP_NONE)
-      $fatal(1, "learn fields of a new SA: %p", r);
+      $fatal(1, "learn fields of a new SA %h: learn %b sa %h fid %0d drop %0d reason %0d", m1,
+             r.learn, r.sa, r.fid, r.drop, r.reason);
     wait_learns_sent();
     expect_events(1, 0, 0, 0, 0, "first learn");
     expect_entry(1, m1, 1, 2, "learned key");
@@ -536,6 +542,7 @@ module tb_fwd_learn;
     // Static entries are neither replaced nor moved by learning
     m2 = unicast_mac();
     fdb_write(1, m2, 1, 0, 1);
+    static_set = fdb_hash(1, m2);
     probe(4, unicast_mac(), m2, 1, r);
     if (r.learn) $fatal(1, "learn flag for an SA with a static entry");
     snapshot();
@@ -562,8 +569,10 @@ module tb_fwd_learn;
     expect_events(0, 1, 0, 0, 0, "back-to-back learns of one key");
     expect_entry(2, m2, 1, 1, "key learned three times");
 
-    // A full set drops the learn and keeps its four entries
-    set = $urandom_range(FDB_SETS - 1);
+    // A full set drops the learn and keeps its four entries. The keys above
+    // stay in the table, so the set must hold none of them.
+    do set = $urandom_range(FDB_SETS - 1);
+    while (set inside {fdb_hash(1, m1), static_set, fdb_hash(2, m2)});
     keys.delete();
     for (int i = 0; i < 5; i++) keys.push_back(mac_in_set(12'd2, set));
     snapshot();
@@ -664,7 +673,11 @@ module tb_fwd_learn;
       idle_learned = unicast_mac();
       idle_written = unicast_mac();
       kept_static = unicast_mac();
-      set_aged = $urandom_range(FDB_SETS - 1);
+
+      // The four keys of set_aged fill it, so no single key may share it
+      do set_aged = $urandom_range(FDB_SETS - 1);
+      while (set_aged inside {fdb_hash(1, kept_da), fdb_hash(1, kept_sa), fdb_hash(1, idle_learned),
+                              fdb_hash(1, idle_written), fdb_hash(1, kept_static)});
       inject_learn(1, kept_da, 0);
       inject_learn(1, kept_sa, 1);
       inject_learn(1, idle_learned, 2);
