@@ -66,8 +66,12 @@ define write_tests
 	@# Cases that fail today run under names of their own, so the runs above
 	@# keep checking everything else
 	@echo "tb_time_gate_dense 900 $(1)/unit/tb_time_gate/Vtb_time_gate $(RUN_FLAGS) +verilator+seed+1 +dense" >> $(2)
-	@grep -v '^\s*#' dv/tests/tests.txt | grep -v '^\s*$$' | while read -r name seed cycles; do \
-	  echo "$$name 1500 $(1)/top/Vtb_top $(RUN_FLAGS) +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +CYCLES=$$cycles" >> $(2); done
+	@# Learning also runs at seeds that once failed, each under a name of its own
+	@echo "tb_fwd_learn_seed2 900 $(1)/unit/tb_fwd_learn/Vtb_fwd_learn $(RUN_FLAGS) +verilator+seed+2 +seed=2" >> $(2)
+	@echo "tb_fwd_learn_seed8 900 $(1)/unit/tb_fwd_learn/Vtb_fwd_learn $(RUN_FLAGS) +verilator+seed+8 +seed=8" >> $(2)
+	@echo "tb_fwd_learn_seed9 900 $(1)/unit/tb_fwd_learn/Vtb_fwd_learn $(RUN_FLAGS) +verilator+seed+9 +seed=9" >> $(2)
+	@grep -v '^\s*#' dv/tests/tests.txt | grep -v '^\s*$$' | while read -r name seed cycles run; do \
+	  echo "$${run:-$$name} 1500 $(1)/top/Vtb_top $(RUN_FLAGS) +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +CYCLES=$$cycles" >> $(2); done
 endef
 
 $(BUILD)/tests.txt: $(UNIT_BINS) $(TOP_BIN) FORCE

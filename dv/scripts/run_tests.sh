@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Runs test commands in parallel and prints one closing line.
 # Input lines: NAME TIMEOUT_SECONDS COMMAND...  Tests named in the known-issues
-# file are run and reported, but their failure does not fail the run.
+# file are run and reported, but their failure does not fail the run. A run
+# named TEST_seedN is TEST at another seed and passes on TEST's PASS line.
 set -u
 list=$1
 known=$2
@@ -12,7 +13,8 @@ mkdir -p "$logdir"
 run_one() {
   name=$1; limit=$2; shift 2
   log="$LOGDIR/$name.log"
-  if timeout "$limit" "$@" > "$log" 2>&1 && grep -q "^PASS $name" "$log"; then
+  test=${name%_seed[0-9]*}
+  if timeout "$limit" "$@" > "$log" 2>&1 && grep -q "^PASS $test" "$log"; then
     echo "$name pass"
   else
     echo "$name fail"
