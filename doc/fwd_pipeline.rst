@@ -176,6 +176,12 @@ as the request enters its 16-entry FIFO, so the hazard check at E0 only
 compares registered set numbers. A request that finds the FIFO full is
 dropped and raises ``learn_drop_fifo`` the next cycle.
 
+The stream gate of the last stage can still drop a flagged frame. It leaves
+the flag set, and commit sends no request for that frame because the frame is
+never accepted. A testbench of the pipeline alone must drive ``psfp_look_i``
+(``tb_fwd_learn`` and ``tb_fwd_pipeline`` tie it to zero), because a random
+value there can close the gate for every header.
+
 A learned entry gets the port as its destination, static and group clear.
 A learn for a key present at another port is a station move and raises
 ``moved``. A learn for a key present at the same port only refreshes its

@@ -9,6 +9,13 @@ Verilator, and each test is a run of the same binary with ``+TEST=<name>``,
 the first mismatch with ``$fatal``. Measured figures are printed one per line
 as ``FIGURE <name> <value> <unit>``.
 
+A test can run a second time at another seed. Its extra line in
+``dv/tests/tests.txt`` carries a run name of the form ``<name>_seed<n>`` as a
+fourth field (``learn 2 300000 learn_seed2``), so the run keeps a log of its
+own, and the runner passes it on the test's own ``PASS <name>`` line. Unit
+testbenches run at extra seeds the same way from the test list in the
+``Makefile`` (``tb_fwd_learn_seed2``).
+
 Testbench
 ---------
 
@@ -1218,6 +1225,21 @@ fix the second case read 5, the row's count from before the first clear.
 The testbench also takes ``+seed=<n>`` for its random stream, and the
 default stream is the one it always ran.
 
+``tb_fwd_learn`` runs in the suite at its default stream with Verilator
+seed 1, and as ``tb_fwd_learn_seed2``, ``tb_fwd_learn_seed8`` and
+``tb_fwd_learn_seed9`` with ``+seed=<n>`` and ``+verilator+seed+<n>`` both set
+to that seed. At Verilator seeds 2, 8 and 9 it used to stop at "learn fields
+of a new SA" with the drop cause ``DROP_STREAM_GATE``. The testbench left the
+pipeline's stream identification ports unconnected, so ``psfp_look_i`` kept
+its random initial value, and at those seeds that value said that every
+header belonged to a stream whose gate was closed. The design was right. The
+testbench now ties ``psfp_look_i`` to zero (no stream identified), as
+``tb_fwd_pipeline`` does. A sweep of seeds 1 to 40 then showed one more
+failure of the testbench at seed 12, where a key of the aging run fell into
+the set that four other keys fill, so its table write failed. That set, and
+the set of the full-set case before it, are now drawn away from the sets of
+the keys already in the table, and seeds 1 to 40 pass.
+
 The aging run of ``tb_fwd_learn`` also fills four sets with dynamic entries.
 Two sets take DA hits and two take SA hits, on the even ways of one set and
 the odd ways of the other, so every way of each lookup side is kept in one
@@ -1461,7 +1483,12 @@ checks the two arbiter bounds, leaving out the grant slots that a VLAN table
 write skips.
 ``bj_tx_assert_lag`` and ``bj_tx_assert_select`` (``rtl/tx/``, bound by
 ``tb_tx_port``) check the fit rule, the freshness and the stable front entry,
-and the other side's class at a start. ``bj_tx_assert_express`` (bound into
+and the other side's class at a start. The fit rule is checked only while the
+front entry holds a frame. An empty entry keeps the descriptor it last held,
+or a random one after reset, because ``desc_q`` in ``bj_tx_stage`` has no
+reset, and its length can wrap in the rule's arithmetic. The lag checker is
+therefore bound into ``bj_tx_port``, where the entry's valid state
+(``held``) is visible. ``bj_tx_assert_express`` (bound into
 ``bj_tx_port`` by ``tb_tx_port``, ``tb_tx_port_net`` and ``tb_tx_ct``) checks
 the express bound. From the first cycle in which ``exp_eligible_o`` is high,
 the express side must offer the first beat within 8 cycles, and it must never
