@@ -607,7 +607,10 @@ module tb_fwd_learn;
     for (int i = 0; i < FifoDepth - 1; i++) inject_learn(1, mac_in_set(12'd1, set), 0);
     m1 = mac_in_set(12'd1, (set + 1) % FDB_SETS);
     inject_learn(1, m1, 4);
-    wait_learns_sent();
+
+    // Count from the request, not from the drained FIFO, so a learn that
+    // waits for the scan to end is late
+    while (learn_out_q.size() != 0) @(negedge clk);
     c = last_learn_cycle;
     while (cycle < c + LearnBound) @(negedge clk);
     probe(1, m1, quiet_sa(), 1, r);
