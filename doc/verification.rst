@@ -1240,6 +1240,41 @@ the set that four other keys fill, so its table write failed. That set, and
 the set of the full-set case before it, are now drawn away from the sets of
 the keys already in the table, and seeds 1 to 40 pass.
 
+Five rows aim at the learn path and are killed by ``tb_fwd_learn`` at its
+default seed (``dv/mutants/run.sh learn``, run on a copy of the table holding
+only these rows):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Unit
+     - Fault
+     - Result
+   * - M192
+     - ``bj_fwd_pipeline``
+     - A group SA may learn
+     - Killed, a learn flag for a group SA
+   * - M193
+     - ``bj_fwd_pipeline``
+     - An SA with a static entry at another port asks to learn
+     - Killed, a learn flag for an SA with a static entry
+   * - M194
+     - ``bj_fwd_fdb_engine``
+     - A learn moves a key only when the port is the same
+     - Killed, no ``moved`` event for a station move
+   * - M195
+     - ``bj_fwd_fdb_engine``
+     - Learns wait until a scan or flush ends
+     - Killed, the key is not visible 80 cycles after its request
+   * - M196
+     - ``bj_fwd_fdb_engine``
+     - A learn moves a static entry
+     - Killed, a ``moved`` event for a learn on a static entry
+
+M195 survived at first, because the latency check counted its 80 cycles from
+the moment the learn FIFO had drained. It now counts from the request.
+
 The aging run of ``tb_fwd_learn`` also fills four sets with dynamic entries.
 Two sets take DA hits and two take SA hits, on the even ways of one set and
 the odd ways of the other, so every way of each lookup side is kept in one
