@@ -1252,11 +1252,15 @@ to 18 cycles after the second beat's handshake when no table command
 intervenes. A frame cut through keeps its
 context's pending count up until its end record has retired it, so a frame
 right behind it on the same context is stored when its own decision comes
-first. The pending count of a stored frame drops at the earliest 17 cycles
-after its last beat's handshake: 3 to the last cell's grant, 1 for the end
-record, 1 for the context FIFO, 8 of policing, 1 for the verdict FIFO, 1 to
-the frame register, 1 to the queue manager's answer and 1 for the count
-register.
+first. A stored frame counts as pending until the queue manager has linked
+its last accepted copy, and a stored frame that is discarded or refused
+everywhere until its outcome. A frame of 9 copies that finds the linker free
+therefore leaves the count at the earliest 26 cycles after its last beat's
+handshake: 3 to the last cell's grant, 1 for the end record, 1 for the
+context FIFO, 8 of policing, 1 for the verdict FIFO, 1 to the frame register,
+1 to the enqueue handshake, 9 to link the copies, 1 for the queue manager's
+link pulse and 1 for the count register. The receive context's own credit
+still returns at the queue manager's answer.
 
 PSFP polices a cut-through frame at its end record like any other frame, and
 its counters count the frame by that verdict. The verdict does not stop the
@@ -1294,8 +1298,12 @@ seen in the registered idle bit one cycle after that.
 
 The pending count of the context is also what keeps a cut-through frame
 behind every earlier frame of its context (see "Ordering"). An earlier frame
-is either still in commit, which fails the pending condition, or in a queue
-or staged at the egress, which fails the idle condition.
+is either still in commit or in the queue manager's linker, which fails the
+pending condition, or in a queue or staged at the egress, which fails the
+idle condition. For example, a class 6 broadcast A from the express context
+of port 0 waits in the linker behind the copies of an earlier frame, and a
+class 6 unicast B of the same context to an idle port is decided meanwhile.
+A still counts, so B is stored and leaves after A at that port.
 
 Enqueue and claims
 ~~~~~~~~~~~~~~~~~~
