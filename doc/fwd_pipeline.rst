@@ -18,8 +18,9 @@ frames never cut through. When any first-group context waits, the first
 group wins, except that while a second-group header waits we count the
 express grants made past it, and after ``EXPRESS_RUN`` (8) of them the next
 grant goes to the second group and the count starts again. A network express
-header then waits at most 8 cycles and a second-group header at most 88,
-which the ``fwd_arbiter`` proof shows. Eight cycles is what the express headers of
+header then waits at most 8 cycles, which the ``fwd_arbiter`` proof shows.
+A second-group header waits up to 90 cycles when every context holds a header
+in every cycle, and its bound is not proved yet (see ``doc/verification.rst``). Eight cycles is what the express headers of
 all network ports arriving together need anyway, and the proof shows that the
 owed grant never lengthens that wait. With the management port's express context in
 the first group and a run of two, the express bound was 13 cycles, which the

@@ -161,10 +161,9 @@ dry for the context) and a place in the context's header FIFO. The
 express header of a network port waits at most 8 cycles for the forwarding
 pipeline, and a 4-deep header FIFO can't fill in that time with frames of 64
 octets or more, so an express context never waits for a header place. A
-preemptable or management header waits at most 88 cycles, which is long
-enough for four headers of short frames at 25 Gb/s, so those contexts can
-wait for a header place when every express context sends headers back to
-back. The 27-cycle bound holds while every
+preemptable or management header can wait 90 cycles when every other context
+sends headers back to back, which is long enough for four headers of short
+frames at 25 Gb/s, so those contexts can then wait for a header place. The 27-cycle bound holds while every
 reserve fits in the buffer, that is while 9 x (``ADM_RESERVE_EXP`` +
 ``ADM_RESERVE_PRE``) + 64 is at most 16,384. A MAC that keeps receiving while
 ``tready`` is low must buffer 50 cycles of its line rate, and a receive FIFO
@@ -1530,9 +1529,10 @@ frame's header:
 A header reaches the arbiter one cycle after its second beat is accepted. The
 arbiter serves the express contexts of the network ports first, and a
 second-group header that waits is owed one grant after every eight express
-grants. The ``fwd_arbiter`` proof bounds the wait of a network express header
-at 8 cycles and that of a second-group header at 88 cycles, each counted
-from the first cycle of ``hdr_valid`` to the cycle before ``hdr_ready``. A
+grants. A network express header waits at most 8 cycles, counted from the
+first cycle of ``hdr_valid`` to the cycle before ``hdr_ready``, which the
+``fwd_arbiter`` proof shows. A second-group header waits up to 90 cycles
+when every context holds a header in every cycle. A
 VLAN table write skips one header grant, and the worst case assumes none.
 The forwarding result reaches commit ``FWD_LAT`` (8) cycles after the
 handshake, commit decides and enqueues in the next cycle, and the copy is at

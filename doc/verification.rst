@@ -1280,7 +1280,9 @@ when CI stopped them two hours later.
        context waits more than 8 cycles for ``hdr_ready``, and none of the
        second group (preemptable and management contexts) more than 90. The
        harness counts the wait of one context per group, chosen freely in
-       the reset cycle and then held.
+       the reset cycle and then held. The express bound is proved by PDR in
+       under a minute with the second bound left out. The job with both
+       bounds did not finish (see below).
    * - ``free_list``
      - ``bj_bm_free_list`` with ``BJ_FORMAL`` (4 rows a bank, 32 cells)
      - A row handed out is never owned already, the free count equals the
@@ -1554,7 +1556,10 @@ With ``BJ_FV_TIGHT_EXPRESS`` the ``fwd_arbiter`` express bound is 7, and the
 run fails with a counterexample. ``BJ_FV_TIGHT_SECOND`` lowers the
 second-group bound to 89. A simulation with every context holding a header
 in every cycle reaches 90 cycles for the management port's preemptable
-context. The harness used to take the tracked contexts into flops with an
+context, so 90 is the least bound that can hold. PDR on the second bound
+reached frame 71 in about 500 s of solver time before its 20-minute limit,
+so the second bound is neither proved nor refuted, and the whole
+``fwd_arbiter`` job counts as failed until it is. The harness used to take the tracked contexts into flops with an
 asynchronous load at reset, which the proof flow modelled so that the
 second counter never saw a long wait, and every bound on it passed. The
 picks are now plain flops loaded in the reset cycle, and a bounded run with
