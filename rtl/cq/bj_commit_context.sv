@@ -1,6 +1,6 @@
 // Receive contexts of the commit stage. Each context queues its results and
 // end records in order and counts the frames that have a result but are not
-// yet retired. Results come in one a cycle, so the result queues of all
+// yet settled. Results come in one a cycle, so the result queues of all
 // contexts share one RAM, and each context keeps only the fields that
 // policing needs of its head result in flops, where the arbiter sees every
 // head at once. The whole result stays in its slot until the frame has left
