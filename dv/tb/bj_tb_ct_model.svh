@@ -209,15 +209,22 @@ class bj_ct_model;
     // an express copy starts the enqueue guard, a preemptable one goes to the other side.
     if (prev_id >= 0) begin
       longint held;
+      int linked;
       held = prev_end + CT_COMMIT_MIN;
-      if (frames.exists(prev_id) && frames[prev_id].pred == CT_STORED &&
-          (frames[prev_id].exp_dest & dest) != 0)
-        held += CT_ENQUEUE_GUARD;
+      linked = 0;
+      if (frames.exists(prev_id) && frames[prev_id].pred == CT_STORED) begin
+        // The count falls when the last accepted copy is linked, one copy a cycle, and the
+        // copies of stored frames of other contexts may be linked ahead of them
+        linked = $countones(frames[prev_id].dest) - 1;
+        held += ((frames[prev_id].exp_dest & dest) != 0 && CT_ENQUEUE_GUARD > linked) ?
+            CT_ENQUEUE_GUARD : linked;
+        linked += linker_backlog(frames[prev_id]);
+      end
       if (fr.decide_max < held) begin
         why = $sformatf("id %0d of the context awaits commit or was just enqueued", prev_id);
         return CT_STORED;
       end
-      if (fr.decide_min < prev_end + CT_PENDING_CLEAR) begin
+      if (fr.decide_min < prev_end + CT_PENDING_CLEAR + linked) begin
         why  = $sformatf("id %0d of the context may await commit", prev_id);
         pred = CT_EITHER;
       end
@@ -289,6 +296,18 @@ class bj_ct_model;
     fr.exp_dest = '0;
     fr.stomp = stomp;
     return fr;
+  endfunction
+
+  // Copies of stored frames of other contexts that may be linked ahead of a stored frame
+  function int linker_backlog(bj_ct_frame stored);
+    int copies;
+    copies = 0;
+    foreach (linking[i])
+      if (linking[i] != stored && linking[i].ctx != stored.ctx &&
+          rx_end_of(linking[i]) <= rx_end_of(stored) &&
+          rx_end_of(linking[i]) + CT_LINK_SLACK >= rx_end_of(stored))
+        copies += $countones(linking[i].dest);
+    return copies;
   endfunction
 
   // Whether a decision may meet the link of a stored frame with several copies
