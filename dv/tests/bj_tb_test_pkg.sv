@@ -22,6 +22,7 @@ package bj_tb_test_pkg;
     `include "bj_tests_ct_stream.svh"
     `include "bj_tests_overload.svh"
     `include "bj_tests_psfp_marks.svh"
+    `include "bj_tests_bank.svh"
   endclass
 
 endpackage

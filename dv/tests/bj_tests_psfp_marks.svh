@@ -147,6 +147,6 @@ task run_psfp_marks_test(string name);
   case (name)
     "psfp_yellow": test_psfp_yellow();
     "psfp_wildcard": test_psfp_wildcard();
-    default: $fatal(1, "unknown test %s", name);
+    default: run_bank_test(name);
   endcase
 endtask
