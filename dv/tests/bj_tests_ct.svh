@@ -646,6 +646,83 @@ task test_ct_order();
   ct_finish();
 endtask
 
+// RV8: frame A, a class 6 broadcast from the express context of port 0, waits in the linker
+// behind the 16 copies of two broadcasts from ports 2 and 3, and frame B, class 6 unicast to
+// port 1, follows it on the same context. B must not leave port 1 ahead of A, whether its
+// decision comes before A's copies are linked or after. The two broadcasts ahead are of a
+// class that is preemptable everywhere, so their copies to port 1 leave the express side
+// idle, and B's gap behind A sweeps its decision over A's link.
+localparam int LINK_AHEAD_PORTS[2] = '{2, 3};
+localparam int LINK_AHEAD_COPIES = 16;
+localparam int LINK_ORDER_CLASS = 6;
+localparam int LINK_ORDER_ROUNDS = 32;
+localparam int LINK_GAP_STEPS = 16;
+localparam int LINK_A_DELAY = 4;
+localparam int LINK_REACHED_MIN = 8;
+localparam int LINK_A_COPIES = NUM_PORTS - 1;
+
+task test_ct_order_linker();
+  int reached;
+  int b_cut;
+  ct_setup(ct_fast_speeds);
+  ct_background_class();
+
+  // B alone cuts through, so every condition but its context's pending frame holds
+  ct_single(0, 1, 1, "class 6 unicast on an idle switch", 1200, LINK_ORDER_CLASS);
+  reached = 0;
+  b_cut = 0;
+  for (int n = 0; n < LINK_ORDER_ROUNDS; n++) begin
+    bj_frame ahead[2];
+    bj_frame a;
+    bj_frame b;
+    longint t;
+    longint ahead_end;
+    longint link_end_min;
+    longint key_a;
+    longint key_b;
+    bj_ct_frame fb;
+    t = cycle + 20;
+    foreach (ahead[i]) begin
+      ahead[i] = sized_frame(MIN_FRAME_OCTETS, BROADCAST, LINK_AHEAD_PORTS[i], CT_BACKGROUND_PCP);
+      ct_send(LINK_AHEAD_PORTS[i], ahead[i], t);
+    end
+    a = sized_frame(MIN_FRAME_OCTETS, BROADCAST, 0, LINK_ORDER_CLASS);
+    b = ct_frame(rnd_range(ct_long_octets(CT_SPEED_25G), 1518), 1, 0, LINK_ORDER_CLASS);
+    ct_send(0, a, t + LINK_A_DELAY);
+    ct_send(0, b, t + LINK_A_DELAY + 2 * (n % LINK_GAP_STEPS));
+    wait_quiet();
+
+    key_a = longint'(a.id) * 16 + 1;
+    key_b = longint'(b.id) * 16 + 1;
+    check(tx_start_cycle.exists(key_a) && tx_start_cycle.exists(key_b), $sformatf(
+          "round %0d: A (id %0d) or B (id %0d) never left port 1", n, a.id, b.id));
+    check(tx_start_cycle[key_a] < tx_start_cycle[key_b], $sformatf(
+          "round %0d: B (id %0d) started on port 1 at cycle %0d, ahead of A (id %0d) at %0d", n,
+          b.id, tx_start_cycle[key_b], a.id, tx_start_cycle[key_a]));
+    if (ct_cut(b, 1)) b_cut++;
+
+    // By the specification's stage counts, the first copy ahead is linked 17 cycles after its
+    // frame's last beat at the earliest, one copy a cycle, so A's last copy is linked no sooner
+    // than the 16 copies ahead and A's own 8 after that. B's decision window lies wholly
+    // between A's last beat and that cycle in the rounds that reach the case.
+    ahead_end = rx_last_beat[ahead[0].id];
+    if (rx_last_beat[ahead[1].id] < ahead_end) ahead_end = rx_last_beat[ahead[1].id];
+    link_end_min = ahead_end + CT_COMMIT_MIN + 1 + LINK_AHEAD_COPIES + LINK_A_COPIES - 1;
+    check(ct.frames.exists(b.id), $sformatf("round %0d: B (id %0d) reached no decision", n, b.id));
+    fb = ct.frames[b.id];
+    if (fb.decide_min > rx_last_beat[a.id] && rx_last_beat[a.id] > ahead_end &&
+        fb.decide_max < link_end_min)
+      reached++;
+  end
+  $display("FIGURE ct_order_linker %0d of %0d rounds decided B while A was surely being linked, B cut through in %0d",
+           reached, LINK_ORDER_ROUNDS, b_cut);
+  check(reached >= LINK_REACHED_MIN, $sformatf(
+        "only %0d rounds decided B while A was surely being linked, %0d wanted", reached,
+        LINK_REACHED_MIN));
+  ct_single(0, 1, 1, "class 6 unicast once the switch is idle again", 1200, LINK_ORDER_CLASS);
+  ct_finish();
+endtask
+
 // DR6: slow ports, where whole frames pass through the ring
 task test_ct_slow();
   int speeds[NUM_NET_PORTS] = '{
@@ -767,6 +844,7 @@ task run_ct_test(string name);
     "ct_runt": test_ct_runt();
     "ct_two_claims": test_ct_two_claims();
     "ct_order": test_ct_order();
+    "ct_order_linker": test_ct_order_linker();
     "ct_slow": test_ct_slow();
     "ct_mcast": test_ct_mcast();
     "ct_edit": test_ct_edit();

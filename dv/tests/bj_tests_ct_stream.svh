@@ -361,63 +361,146 @@ task test_start_align();
   finish_traffic();
 endtask
 
-// 1 to 1 Gb/s copies while the express headers of every port arrive in the same few cycles,
-// preemptable headers wait beside them and a host broadcast to every network port is linked
-// around the decision. A header's wait and the link both delay the claim, and the offsets
-// move each round so the 1 Gb/s header meets them at different places in the arbiter.
+// The specification's worst case for the latency: the express headers of all eight network
+// ports arrive together at 1 Gb/s, the two contexts of the management port have headers
+// waiting in the second group of the header arbiter, and a host broadcast is linked around the
+// decisions. Each port sends to its neighbour, so every egress takes one cut-through copy. The
+// arrivals move from round to round (all in one cycle, random offsets of up to 3 cycles, and
+// the ports in rising and falling order), and so do the host frames, so that over the rounds
+// every port's header is served last with the host frames at different places. A round counts
+// when all eight copies cut through, and every copy that cut through must start within 64
+// cycles of its first beat in.
 localparam int CT_SLOW_SECOND_BEAT = 41;
+localparam int WORST_ROUNDS = 48;
+localparam int WORST_MEASURED_MIN = 40;
+localparam int WORST_SPREAD = 3;
+localparam int WORST_HOST_EXPRESS_CLASS = 0;
+
+function int worst_offset(int family, int p);
+  case (family)
+    0: return 0;
+    1: return rnd_range(0, WORST_SPREAD);
+    2: return p % (WORST_SPREAD + 1);
+    default: return WORST_SPREAD - p % (WORST_SPREAD + 1);
+  endcase
+endfunction
+
+// Host frames of one round: a broadcast of the background class, linked around the decisions,
+// then a frame on each context of port 8 whose header comes with the express ones
+function void worst_host_load(longint second_beat, int round);
+  bj_frame f;
+  bj_host_rx_sb_t host;
+  host = '0;
+  host.tclass = 3'(CT_BACKGROUND_PCP);
+  f = sized_frame(MIN_FRAME_OCTETS, BROADCAST, MGMT_PORT, CT_BACKGROUND_PCP);
+  f.port = MGMT_PORT;
+  f.sb = host;
+  f.not_before = second_beat - rnd_range(9, 25);
+  mgmt_pending.push_back(f);
+  for (int k = 0; k < 2; k++) begin
+    host = '0;
+    host.tclass = 3'((k == 0) ? WORST_HOST_EXPRESS_CLASS : CT_BACKGROUND_PCP);
+    f = sized_frame(MIN_FRAME_OCTETS, station_mac(round % NUM_NET_PORTS), MGMT_PORT,
+                    CT_BACKGROUND_PCP);
+    f.port = MGMT_PORT;
+    f.sb = host;
+    f.not_before = second_beat - rnd_range(0, 8);
+    mgmt_pending.push_back(f);
+  end
+endfunction
 
 task test_ct_latency_worst();
-  int speeds[NUM_NET_PORTS] = '{
-      CT_SPEED_25G, CT_SPEED_25G, CT_SPEED_25G, CT_SPEED_25G,
-      CT_SPEED_10G, CT_SPEED_10G, CT_SPEED_1G, CT_SPEED_1G};
+  int speeds[NUM_NET_PORTS] = '{default: CT_SPEED_1G};
   int peer[NUM_NET_PORTS] = '{1, 0, 3, 2, 5, 4, 7, 6};
-  int slow_cut;
-  int slow_sent;
+  int measured;
+  int cut_total;
   ct_setup(speeds);
   ct_background_class();
-  slow_cut = 0;
-  slow_sent = 0;
-  for (int round = 0; round < 32; round++) begin
+  reg_write(port_addr(MGMT_PORT, PREG_PREEMPT), 32'(1 << CT_BACKGROUND_PCP));
+  measured = 0;
+  cut_total = 0;
+  for (int round = 0; round < WORST_ROUNDS; round++) begin
     longint t;
-    bj_frame slow[$];
-    bj_frame host_frame;
-    bj_host_rx_sb_t host;
-    t = cycle + 20;
+    bj_frame sent[NUM_NET_PORTS];
+    int cuts;
+    t = cycle + 40;
     for (int p = 0; p < NUM_NET_PORTS; p++) begin
-      if (speeds[p] == CT_SPEED_1G) begin
-        bj_frame f;
-        f = ct_frame(rnd_range(100, 400), peer[p], p);
-        ct_send(p, f, t);
-        slow.push_back(f);
-      end else begin
-        int second;
-        second = (speeds[p] == CT_SPEED_25G) ? 2 : 4;
-        send(p, SIDE_PRE, ct_frame(rnd_range(MIN_FRAME_OCTETS, 200), peer[p], p,
-                                   CT_BACKGROUND_PCP),
-             t + CT_SLOW_SECOND_BEAT - second - rnd_range(4, 14));
-        ct_send(p, ct_frame(rnd_range(800, 1518), peer[p], p),
-                t + CT_SLOW_SECOND_BEAT - second + rnd_range(-2, 2));
-      end
+      sent[p] = ct_frame(rnd_range(100, 400), peer[p], p);
+      ct_send(p, sent[p], t + worst_offset(round % 4, p));
     end
-    host = '0;
-    host_frame = sized_frame(MIN_FRAME_OCTETS, BROADCAST, MGMT_PORT, CT_BACKGROUND_PCP);
-    host_frame.port = MGMT_PORT;
-    host_frame.sb = host;
-    host_frame.not_before = t + rnd_range(24, 48);
-    mgmt_pending.push_back(host_frame);
+    worst_host_load(t + CT_SLOW_SECOND_BEAT, round);
     wait_quiet();
-    foreach (slow[i]) begin
-      slow_sent++;
-      if (ct_cut(slow[i], peer[slow[i].port])) slow_cut++;
-    end
+    cuts = 0;
+    foreach (sent[p]) if (ct_cut(sent[p], peer[p])) cuts++;
+    cut_total += cuts;
+    if (cuts == NUM_NET_PORTS) measured++;
   end
-  $display("FIGURE ct_latency_worst_slow_cut %0d of %0d 1 Gb/s frames cut through", slow_cut,
-           slow_sent);
+  $display("FIGURE ct_latency_worst_rounds %0d of %0d with all eight copies cut through, %0d copies",
+           measured, WORST_ROUNDS, cut_total);
   ct_finish(1);
-  check(slow_cut * 3 >= slow_sent, $sformatf(
-        "only %0d of %0d 1 Gb/s frames cut through, too few to measure the latency", slow_cut,
-        slow_sent));
+  check(measured >= WORST_MEASURED_MIN, $sformatf(
+        "only %0d of %0d rounds cut all eight frames through, so the last header served was not measured often enough",
+        measured, WORST_ROUNDS));
+endtask
+
+// Every allowed speed pair under the load of the worst case: the second beats of the express
+// frames of all eight network ports arrive together, the management port's headers wait and a
+// host broadcast is linked. Two round kinds between them use every pair. The ports that send no
+// measured frame send a frame to their own station, which has no destination but loads the
+// header arbiter.
+localparam int PAIRS_ROUNDS = 40;
+localparam int PAIRS_MIN_COPIES = 10;
+
+task test_ct_latency_pairs();
+  int speeds[NUM_NET_PORTS] = '{
+      CT_SPEED_25G, CT_SPEED_25G, CT_SPEED_2G5, CT_SPEED_1G,
+      CT_SPEED_10G, CT_SPEED_10G, CT_SPEED_2G5, CT_SPEED_1G};
+  ct_pair_t kinds[2][$];
+  ct_setup(speeds);
+  ct_background_class();
+  reg_write(port_addr(MGMT_PORT, PREG_PREEMPT), 32'(1 << CT_BACKGROUND_PCP));
+  // 25 to 25, 25 to 10, 10 to 10, 10 to 2.5, 2.5 to 2.5, 2.5 to 1, 1 to 1
+  kinds[0] = '{'{0, 1}, '{1, 4}, '{4, 5}, '{5, 6}, '{6, 2}, '{2, 3}, '{3, 7}};
+  // 25 to 2.5, 25 to 1, 10 to 1, 10 to 10, 2.5 to 2.5
+  kinds[1] = '{'{0, 2}, '{1, 3}, '{4, 7}, '{5, 4}, '{2, 6}};
+  for (int round = 0; round < PAIRS_ROUNDS; round++) begin
+    longint second_beat;
+    int dst[NUM_NET_PORTS];
+    ct_pair_t pairs[$];
+    second_beat = cycle + 60;
+    pairs = kinds[round%2];
+    foreach (dst[p]) dst[p] = -1;
+    foreach (pairs[i]) dst[pairs[i].src] = pairs[i].dst;
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      bj_frame f;
+      int low;
+      int high;
+      longint first;
+      first = second_beat - ct.wire_cycles(speeds[p], KEEP_W) + worst_offset(round % 4, p);
+      if (dst[p] < 0) begin
+        f = sized_frame(rnd_range(MIN_FRAME_OCTETS, 200), station_mac(p), p);
+      end else begin
+        low = (ct_long_octets(speeds[p]) > MIN_FRAME_OCTETS) ? ct_long_octets(speeds[p]) :
+            MIN_FRAME_OCTETS;
+        high = (speeds[p] == CT_SPEED_1G) ? low + 200 : (speeds[p] == CT_SPEED_2G5) ?
+            low + 400 : 1518;
+        f = ct_frame(rnd_range(low, high), dst[p], p);
+      end
+      ct_send(p, f, first);
+    end
+    worst_host_load(second_beat, round);
+    wait_quiet();
+  end
+  ct_finish(1);
+  for (int a = 0; a < 4; a++)
+    for (int b = 0; b <= a; b++) begin
+      check(ct.cut_count[a][b] >= PAIRS_MIN_COPIES, $sformatf(
+            "only %0d cut-through copies measured from speed %0d to speed %0d", ct.cut_count[a][b],
+            a, b));
+      check(ct.worst[a][b] <= CT_LATENCY_MAX, $sformatf(
+            "worst latency from speed %0d to speed %0d is %0d cycles, above %0d", a, b,
+            ct.worst[a][b], CT_LATENCY_MAX));
+    end
 endtask
 
 // Late decisions. Port 0's MAC sends short frames and then a long frame to port 1, all at one
@@ -514,6 +597,7 @@ task run_ct_stream_test(string name);
     "ct_reset_replay": test_ct_reset_replay();
     "start_align": test_start_align();
     "ct_latency_worst": test_ct_latency_worst();
+    "ct_latency_pairs": test_ct_latency_pairs();
     "ct_claim_late": test_ct_claim_late();
     default: run_sched_test(name);
   endcase
