@@ -452,6 +452,43 @@ Tests
        filtered. All 256 filter rows are compared with the model
      - Per-stream filtering and policing
      - Passes
+   * - ``bank_full_order``
+     - Two rounds behind gates that stay shut for 80 us and then open
+       together on all eight network ports. While they are shut both
+       contexts of every port send 1,518-octet frames at line rate until
+       admission refuses them. In the first round, with the default
+       headroom of 432 cells, a frame admitted from the shared pool always
+       finds its cells, so no frame may be truncated, and the lowest
+       ``FREE_CELLS`` must reach the headroom, the 64-cell margin, the
+       unused reserves of port 8 and 8 cells per bank (810 cells). The
+       second round runs with no headroom and no reserves, so the pool runs
+       down to 128 cells and frames in flight may be truncated. In both,
+       the sixteen sides must start within 8 cycles of each other after the
+       gates open, the transmit MAC model fails the test on any mid-frame
+       gap, every frame without a copy must be counted as refused or
+       truncated (refusals per side by ``RX_FRAMES``, truncations with whole
+       cells short of the frame), and every cell, charge and descriptor must
+       be back at idle
+     - Queues and admission, Stream format
+     - Not run yet
+   * - ``bank_balance``
+     - Port 0 alternates 2,200 frames of 64 octets to port 4, whose MAC
+       takes nothing, with 7-cell frames to the idle port 1. The register map
+       has no free count per bank, so the test checks instead that
+       ``FREE_CELLS`` follows the cells held at port 4 (within 8 cells once
+       the sources stop), and that no frame is refused or truncated while
+       the pool is far above its headroom. Then port 4 drains and every
+       frame must leave
+     - Queues and admission
+     - Not run yet
+   * - ``discard_fcs``
+     - Both contexts of every port send frames of 1,518 to 9,216 octets
+       with a bad FCS at line rate for 40,000 cycles, one good frame in
+       eight. No frame may be refused, ``RX_ERR_FCS`` must count every bad
+       frame, every counter must match the model and every cell must be
+       free at idle
+     - Stream format, Queues and admission
+     - Not run yet
 
 Cut-through
 -----------
@@ -486,6 +523,14 @@ refused. The model therefore makes a decision of another context "either"
 when it may fall into such a link, which it places from 16 cycles after the
 stored frame's last beat over 32 cycles of commit delay plus one cycle per
 copy.
+
+A stored frame keeps its context's pending count up until its last accepted
+copy is linked, so the model holds a later frame of the context stored for
+one cycle per further copy after the earliest commit, or for the 16-cycle
+guard when an express copy goes to the same egress. The window in which the
+count may still be up grows by the copies of the stored frames of other
+contexts that came in up to 32 cycles before it, which the linker may take
+first.
 
 A copy counts as cut through when its first beat was offered before the last
 beat of its frame came in. A stored copy can only start after that, so for
@@ -581,12 +626,36 @@ speed pair is printed as ``FIGURE ct_latency_<in>_to_<out>``.
        be stored by the pending count. Order and octets are checked by the
        scoreboard
    * - ``ct_latency_worst``
-     - 32 rounds in which two 1 Gb/s frames cut through to each other while
-       the express headers of the six faster ports arrive within a few
-       cycles of theirs, a preemptable header waits on each of those ports,
-       and a 64-octet host broadcast to all eight network ports is linked
-       around the decision. Every cut copy must start within 64 cycles, and
-       at least a third of the 1 Gb/s frames must cut through
+     - The worst case of the specification, 48 times: all eight network
+       ports at 1 Gb/s send express frames of 100 to 400 octets to their
+       neighbours with the first beats in one cycle, spread over up to 3
+       cycles at random, or in rising or falling port order, so their
+       headers arrive together. Port 8 sends a 64-octet broadcast of a
+       preemptable class, linked around the decisions, and a frame on each
+       of its two contexts whose headers arrive with the express ones. A
+       round counts when all eight frames cut through, at least 40 rounds
+       must count, and every cut copy must start within 64 cycles of its
+       first beat in
+   * - ``ct_latency_pairs``
+     - The same load at mixed speeds (ports 0 to 7 at 25, 25, 2.5, 1, 10,
+       10, 2.5 and 1 Gb/s), with the first beats placed so that all eight
+       second beats arrive together. Two kinds of round alternate, 40 in
+       all, and between them use every allowed speed pair. Ports without a
+       measured frame send one to their own station, which loads the header
+       arbiter and has no destination. Each pair must have at least 10 cut
+       copies and its worst latency (``FIGURE ct_latency_<in>_to_<out>``)
+       must be 64 cycles or less
+   * - ``ct_order_linker``
+     - Frame A, a 64-octet class 6 broadcast from port 0's express context,
+       follows two 64-octet broadcasts from ports 2 and 3 (16 copies, of a
+       class that is preemptable everywhere) into the linker. Frame B, class
+       6 unicast to port 1, follows A on the same context with a gap that
+       moves over 32 rounds. B must never start on port 1 ahead of A, and the
+       scoreboard checks the order as well. From the specification's stage
+       counts A's last copy is linked no sooner than 40 cycles after the last
+       beat of the first broadcast, and at least 8 rounds must have B's whole
+       decision window between A's last beat and that cycle. B alone must
+       cut through before and after the rounds
    * - ``ct_claim_late``
      - Port 0's MAC sends eight short express frames, a 12-cycle gap and a
        frame of 2,000 to 4,000 octets to port 1 at one beat per cycle, eight
