@@ -470,7 +470,8 @@ Tests
        cells short of the frame), and every cell, charge and descriptor must
        be back at idle
      - Queues and admission, Stream format
-     - Not run yet
+     - Fails in round 0 at seed 68: the lowest ``FREE_CELLS`` was 1,314
+       cells, above the bound of 810
    * - ``bank_balance``
      - Port 0 alternates 2,200 frames of 64 octets to port 4, whose MAC
        takes nothing, with 7-cell frames to the idle port 1. The register map
@@ -480,7 +481,8 @@ Tests
        the pool is far above its headroom. Then port 4 drains and every
        frame must leave
      - Queues and admission
-     - Not run yet
+     - Passes at seed 69. ``FREE_CELLS`` read 14,133 with the 2,200 frames
+       held, 16,330 at idle
    * - ``discard_fcs``
      - Both contexts of every port send frames of 1,518 to 9,216 octets
        with a bad FCS at line rate for 40,000 cycles, one good frame in
@@ -488,7 +490,7 @@ Tests
        frame, every counter must match the model and every cell must be
        free at idle
      - Stream format, Queues and admission
-     - Not run yet
+     - Passes at seed 70, 439 bad frames, ``FREE_CELLS`` at least 15,578
 
 Cut-through
 -----------
@@ -689,6 +691,14 @@ the contexts' cells at one bank. After the merge ``ct_mcast_speeds``,
 ``ct_release``, ``ct_back_to_back``, ``ct_latency_worst`` and
 ``ct_reset_replay`` pass. The worst 1 to 1 Gb/s latency of
 ``ct_latency_worst`` was 61 cycles before the merge and 62 after it.
+
+The new ``ct_latency_worst`` fails at seed 65. All 48 rounds cut all eight
+frames through, and 84 of the 384 copies started more than 64 cycles after
+their first beat in, the worst at 68 cycles; the first late copy (id 6 to
+port 4, 66 cycles) was reported at cycle 75,729. ``ct_latency_pairs`` passes
+at seed 72, with 1 to 1 Gb/s at 62 cycles and every other pair at 50 or
+less. ``ct_order_linker`` passes at seed 71: 18 of the 32 rounds decided B
+while A was surely being linked, and B was stored in every round.
 
 ``ct_claim_late`` failed then in its first round, which has no load,
 because its short frames still awaited commit when the long frame was
