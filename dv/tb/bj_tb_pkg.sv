@@ -22,6 +22,7 @@ package bj_tb_pkg;
   localparam int REG_ADM_RESERVE_EXP = 16'h0020;
   localparam int REG_ADM_RESERVE_PRE = 16'h0024;
   localparam int REG_ADM_HEADROOM = 16'h0038;
+  localparam int REG_DESC_RESERVE = 16'h0018;
   localparam int REG_FREE_CELLS = 16'h0028;
   localparam int REG_FREE_DESC = 16'h002C;
   localparam int REG_CT_LATE_COUNT = 16'h003C;
@@ -740,6 +741,7 @@ package bj_tb_pkg;
       regs[REG_ADM_RESERVE_EXP] = NUM_CELLS / 128;
       regs[REG_ADM_RESERVE_PRE] = NUM_CELLS / 128;
       regs[REG_ADM_HEADROOM] = NUM_CELLS * 27 / 1024;
+      regs[REG_DESC_RESERVE] = NUM_DESC / 32;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         regs[REG_CLASS_THRESHOLD+4*c] = NUM_CELLS;
         regs[REG_QUEUE_CELL_THRESHOLD+4*c] = NUM_CELLS;
@@ -848,6 +850,11 @@ package bj_tb_pkg;
         REG_ADM_HEADROOM: begin
           mask = 32'h7FFF;
           rst  = NUM_CELLS * 27 / 1024;
+          return REG_RW;
+        end
+        REG_DESC_RESERVE: begin
+          mask = 32'h7FFF;
+          rst  = NUM_DESC / 32;
           return REG_RW;
         end
         REG_TIME_CTRL: begin

@@ -1,19 +1,32 @@
 // Free entries of the descriptor pool. Entries never used yet come from a
 // bump pointer and returned ones from a FIFO in RAM, so nothing needs
 // initializing. A short flop FIFO in front hands out one entry per cycle.
+// We also keep the free count less the entries promised to copies still to
+// be linked, and check each stored enqueue against it and the express
+// reserve in its handshake cycle.
 
 `include "bj_assert.svh"
 
 module bj_qm_free
   import bj_pkg::*;
 #(
-    parameter int FIRST_FREE = 0
+    parameter int FIRST_FREE = 0,
+    parameter int COPIES_W   = 4
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     // Returned entries
     input  logic                  return_i,
     input  logic [DESC_IDX_W-1:0] return_entry_i,
+    // Enqueue check; copies_i counts every candidate copy and
+    // express_copies_i those to express queues
+    input  logic [DESC_CNT_W-1:0] reserve_i,
+    input  logic [  COPIES_W-1:0] copies_i,
+    input  logic [  COPIES_W-1:0] express_copies_i,
+    output logic                  express_ok_o,
+    output logic                  preempt_ok_o,
+    input  logic                  promise_i,
+    output logic [DESC_CNT_W-1:0] avail_o,
     // Entries handed out
     output logic                  alloc_valid_o,
     input  logic                  alloc_take_i,
@@ -117,6 +130,33 @@ module bj_qm_free
   assign free_o = DESC_CNT_W'(NUM_DESC) - bump_q + stored_q + DESC_CNT_W'(ahead_count) +
       DESC_CNT_W'(flight);
 
+  // Entries not yet promised. Express copies may take every one of them, and
+  // the copies of a frame with a preemptable copy are taken only when the
+  // reserve is left afterwards. Only the copy counts arrive late, so both
+  // checks are single compares against flop values.
+  logic [DESC_CNT_W-1:0] avail_q;
+  logic [DESC_CNT_W-1:0] avail_base;
+  logic [DESC_CNT_W:0] spare;
+
+  assign spare        = {1'b0, avail_q} - {1'b0, reserve_i};
+  assign express_ok_o = DESC_CNT_W'(express_copies_i) <= avail_q;
+  assign preempt_ok_o = !spare[DESC_CNT_W] && DESC_CNT_W'(copies_i) <= spare[DESC_CNT_W-1:0];
+  assign avail_base   = avail_q + DESC_CNT_W'(return_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_q <= DESC_CNT_W'(NUM_DESC - FIRST_FREE);
+    end else if (promise_i && preempt_ok_o) begin
+      avail_q <= avail_base - DESC_CNT_W'(copies_i);
+    end else if (promise_i && express_ok_o) begin
+      avail_q <= avail_base - DESC_CNT_W'(express_copies_i);
+    end else begin
+      avail_q <= avail_base;
+    end
+  end
+
+  assign avail_o = avail_q;
+
   // Checks
   `BJ_ASSERT(AheadHasRoom, fetch_q[FetchLatency-1] |-> ahead_in_ready)
   `BJ_ASSERT(ReturnNeverWaits, return_i |-> ram_wready)
@@ -124,6 +164,10 @@ module bj_qm_free
   `BJ_ASSERT(BumpInRange, 32'(bump_q) <= NUM_DESC)
   `BJ_ASSERT(StoredInRange, 32'(stored_q) <= NUM_DESC)
   `BJ_ASSERT(FreeInRange, 32'(free_o) <= NUM_DESC)
+  `BJ_ASSERT(AvailHeld, avail_q <= free_o)
+  `BJ_ASSERT(ExpressWithinCopies, express_copies_i <= copies_i)
+  `BJ_ASSERT(PreemptKeepsReserve, promise_i && preempt_ok_o |->
+                                  32'(avail_q) >= 32'(copies_i) + 32'(reserve_i))
   `BJ_ASSERT(ReturnNotFromBump, return_i |-> 32'(return_entry_i) < 32'(bump_q))
   `BJ_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
 

@@ -3,7 +3,8 @@
 // unpromised free entries in its handshake cycle, which fixes the accept set
 // and the fanout, and the copies are then linked one per cycle. Copies of a
 // cut-through frame skip the linker and go into their empty queues' head
-// caches in the handshake cycle, without an entry. One shared read port
+// caches in the handshake cycle, without an entry. Copies to preemptable
+// queues must leave the express reserve free. One shared read port
 // refills the head caches while the same grant returns a popped entry. The
 // accept set only loads flops, and each queue adds an accepted copy to its
 // counts in the next cycle.
@@ -16,7 +17,8 @@ module bj_queue_manager
     input  logic                                                          clk_i,
     input  logic                                                          rst_ni,
     output logic                                                          init_done_o,
-    // Only the queue thresholds of the configuration are used here
+    // Only the queue thresholds, the descriptor reserve and the preemptable
+    // classes of the configuration are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  bj_cfg_t                                                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -85,30 +87,43 @@ module bj_queue_manager
   logic return_fire;
   logic [DESC_IDX_W-1:0] return_entry;
   logic [DESC_CNT_W-1:0] free_held;
+  logic [PortCountW-1:0] candidate_count;
+  logic [PortCountW-1:0] express_count;
+  logic express_ok;
+  logic preempt_ok;
+  logic stored_fire;
+  logic [DESC_CNT_W-1:0] avail;
 
   bj_qm_free #(
-      .FIRST_FREE(NUM_QUEUES)
+      .FIRST_FREE(NUM_QUEUES),
+      .COPIES_W  (PortCountW)
   ) u_free (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .return_i      (return_fire),
-      .return_entry_i(return_entry),
-      .alloc_valid_o (alloc_valid),
-      .alloc_take_i  (alloc_take),
-      .alloc_entry_o (alloc_entry),
-      .free_o        (free_held)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .return_i        (return_fire),
+      .return_entry_i  (return_entry),
+      .reserve_i       (cfg_i.desc_reserve),
+      .copies_i        (candidate_count),
+      .express_copies_i(express_count),
+      .express_ok_o    (express_ok),
+      .preempt_ok_o    (preempt_ok),
+      .promise_i       (stored_fire),
+      .avail_o         (avail),
+      .alloc_valid_o   (alloc_valid),
+      .alloc_take_i    (alloc_take),
+      .alloc_entry_o   (alloc_entry),
+      .free_o          (free_held)
   );
 
   // Enqueue check
   bj_class_t enq_class;
   logic [NUM_PORTS-1:0] candidate;
   logic [NUM_PORTS-1:0] accept;
-  logic [PortCountW-1:0] candidate_count;
-  logic pool_ok;
+  logic [NUM_PORTS-1:0] express_port;
+  logic [PortCountW-1:0] accept_count;
   logic enq_cut;
   logic enq_fire;
   logic cut_fire;
-  logic stored_fire;
   logic [NUM_PORTS-1:0] cells_fit;
   logic [NUM_PORTS-1:0] frames_fit;
 
@@ -147,38 +162,39 @@ module bj_queue_manager
 
   always_comb begin
     candidate_count = '0;
+    express_count = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       candidate[p] = enq_req_i.dest[p] && cells_fit[p] && frames_fit[p] &&
           (!enq_cut || queue_frames_o[p][enq_class] == '0);
+      express_port[p] = !cfg_i.port[p].preempt[enq_class];
       candidate_count = candidate_count + PortCountW'(candidate[p]);
+      express_count = express_count + PortCountW'(candidate[p] && express_port[p]);
     end
   end
 
-  // Entries still to be linked are already taken off the free count. A
-  // cut-through copy takes no entry.
-  logic [DESC_CNT_W-1:0] avail_q;
-  logic [DESC_CNT_W-1:0] avail_base;
+  // Pool check against the unpromised free entries. A cut-through copy takes
+  // no entry.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      accept[p] = candidate[p] && (enq_cut || (express_port[p] ? express_ok : preempt_ok));
+    end
+  end
 
-  assign pool_ok = enq_cut || DESC_CNT_W'(candidate_count) <= avail_q;
-  assign accept  = pool_ok ? candidate : '0;
+  always_comb begin
+    if (enq_cut || preempt_ok) begin
+      accept_count = candidate_count;
+    end else if (express_ok) begin
+      accept_count = express_count;
+    end else begin
+      accept_count = '0;
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         queue_accept[p*NUM_CLASSES+c] = enq_fire && accept[p] && enq_class == bj_class_t'(c);
       end
-    end
-  end
-
-  assign avail_base = avail_q + DESC_CNT_W'(return_fire);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      avail_q <= DESC_CNT_W'(NUM_DESC - NUM_QUEUES);
-    end else if (stored_fire && pool_ok) begin
-      avail_q <= avail_base - DESC_CNT_W'(candidate_count);
-    end else begin
-      avail_q <= avail_base;
     end
   end
 
@@ -189,7 +205,7 @@ module bj_queue_manager
     added_cells_q <= enq_req_i.desc.cells;
   end
 
-  assign free_desc_o = avail_q;
+  assign free_desc_o = avail;
 
   // Answer and tail drops
   logic rsp_valid_q;
@@ -270,7 +286,7 @@ module bj_queue_manager
   always_ff @(posedge clk_i) begin
     if (stored_fire) begin
       link_desc_q <= enq_req_i.desc;
-      link_desc_q.fanout <= FANOUT_W'(candidate_count);
+      link_desc_q.fanout <= FANOUT_W'(accept_count);
       link_edit_q <= enq_req_i.edit;
     end
   end
@@ -496,12 +512,15 @@ module bj_queue_manager
   `BJ_ASSERT(ReturnPoppedEntry, return_fire |-> debug_state[return_entry] == ENTRY_RETURNING)
 
   // Every entry is free, promised, queued, on its way back or a queue's tail
-  `BJ_ASSERT(FreeCoversPromised, free_held == avail_q + DESC_CNT_W'(promised))
+  `BJ_ASSERT(FreeCoversPromised, free_held == avail + DESC_CNT_W'(promised))
   `BJ_ASSERT(EntriesConserved,
-             32'(avail_q) + queued_total - cut_total + returning_total + NUM_QUEUES == NUM_DESC)
+             32'(avail) + queued_total - cut_total + returning_total + NUM_QUEUES == NUM_DESC)
   `BJ_ASSERT(CutAlwaysTaken, enq_valid_i && enq_cut && init_done_q |-> enq_ready_o)
   `BJ_ASSERT(LinkerWaitsForCut, cut_fire |-> !link_fire)
-  `BJ_ASSERT(AvailNotNegative, enq_fire && pool_ok |-> DESC_CNT_W'(candidate_count) <= avail_q)
+  `BJ_ASSERT(AvailNotNegative, stored_fire |-> DESC_CNT_W'(accept_count) <= avail)
+  `BJ_ASSERT(AcceptCounted, enq_fire |-> 32'(accept_count) == 32'($countones(accept)))
+  `BJ_ASSERT(PreemptOutsideReserve, stored_fire && (accept & ~express_port) != '0 |->
+                                    32'(avail) >= 32'(accept_count) + 32'(cfg_i.desc_reserve))
   `BJ_ASSERT(AnswerNextCycle, enq_fire |=> enq_rsp_valid_o)
   `BJ_ASSERT(FanoutFits, enq_fire |-> 32'(candidate_count) < (1 << FANOUT_W))
   `BJ_ASSERT(EnqValidHeld, enq_valid_i && !enq_ready_o |=> enq_valid_i)

@@ -47,6 +47,8 @@ module bj_mgmt_regs
   localparam logic [CELL_CNT_W-1:0] HeadroomReset = CELL_CNT_W'(NUM_CELLS * 27 / 1024);
   localparam logic [CELL_CNT_W-1:0] CellThresholdReset = CELL_CNT_W'(NUM_CELLS);
   localparam logic [DESC_CNT_W-1:0] FrameThresholdReset = DESC_CNT_W'(NUM_DESC);
+  // 512 of 16,384 descriptors, 64 of 2,048 in the reduced build
+  localparam logic [DESC_CNT_W-1:0] DescReserveReset = DESC_CNT_W'(NUM_DESC / 32);
   localparam logic [23:0] TimeIncrReset = 24'h03_2000;
   localparam logic [NUM_CLASSES-1:0][CLASS_W-1:0] PrioMapReset = 24'hFA_C688;
   localparam logic [VID_W-1:0] PvidReset = VID_W'(1);
@@ -79,6 +81,7 @@ module bj_mgmt_regs
     RegReserveExp,
     RegReservePre,
     RegAdmHeadroom,
+    RegDescReserve,
     RegClassThreshold,
     RegQueueCellThreshold,
     RegQueueFrameThreshold,
@@ -116,6 +119,7 @@ module bj_mgmt_regs
         12'h008: sel.kind = RegStatus;
         12'h00C: sel.kind = RegIrqStatus;
         12'h010: sel.kind = RegIrqEnable;
+        12'h018: sel.kind = RegDescReserve;
         12'h020: sel.kind = RegReserveExp;
         12'h024: sel.kind = RegReservePre;
         12'h030: sel.kind = RegAgePeriod;
@@ -173,6 +177,7 @@ module bj_mgmt_regs
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_threshold_q;
   logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] queue_cell_threshold_q;
   logic [NUM_CLASSES-1:0][DESC_CNT_W-1:0] queue_frame_threshold_q;
+  logic [DESC_CNT_W-1:0] desc_reserve_q;
   logic [23:0] time_incr_q;
   bj_time_t time_cap_q;
   bj_time_t time_set_q;
@@ -230,6 +235,7 @@ module bj_mgmt_regs
       RegReserveExp: value = 32'(reserve_exp_q);
       RegReservePre: value = 32'(reserve_pre_q);
       RegAdmHeadroom: value = 32'(adm_headroom_q);
+      RegDescReserve: value = 32'(desc_reserve_q);
       RegClassThreshold: value = 32'(class_threshold_q[sel.index[CLASS_W-1:0]]);
       RegQueueCellThreshold: value = 32'(queue_cell_threshold_q[sel.index[CLASS_W-1:0]]);
       RegQueueFrameThreshold: value = 32'(queue_frame_threshold_q[sel.index[CLASS_W-1:0]]);
@@ -309,6 +315,7 @@ module bj_mgmt_regs
       class_threshold_q <= {NUM_CLASSES{CellThresholdReset}};
       queue_cell_threshold_q <= {NUM_CLASSES{CellThresholdReset}};
       queue_frame_threshold_q <= {NUM_CLASSES{FrameThresholdReset}};
+      desc_reserve_q <= DescReserveReset;
     end else begin
       irq_status_q <= irq_status_q & ~irq_clear | irq_set_i;
       ct_late_count_q <= ct_late_count_q + 32'(ct_late_i);
@@ -320,6 +327,7 @@ module bj_mgmt_regs
           RegReserveExp: reserve_exp_q <= wr_value[CELL_CNT_W-1:0];
           RegReservePre: reserve_pre_q <= wr_value[CELL_CNT_W-1:0];
           RegAdmHeadroom: adm_headroom_q <= wr_value[CELL_CNT_W-1:0];
+          RegDescReserve: desc_reserve_q <= wr_value[DESC_CNT_W-1:0];
           RegClassThreshold:
           class_threshold_q[wr_sel.index[CLASS_W-1:0]] <= wr_value[CELL_CNT_W-1:0];
           RegQueueCellThreshold:
@@ -466,6 +474,7 @@ module bj_mgmt_regs
     cfg_o.class_threshold = class_threshold_q;
     cfg_o.queue_cell_threshold = queue_cell_threshold_q;
     cfg_o.queue_frame_threshold = queue_frame_threshold_q;
+    cfg_o.desc_reserve = desc_reserve_q;
   end
 
   // Assertions

@@ -513,6 +513,7 @@ package bj_pkg;
     logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_threshold;
     logic [NUM_CLASSES-1:0][CELL_CNT_W-1:0] queue_cell_threshold;
     logic [NUM_CLASSES-1:0][DESC_CNT_W-1:0] queue_frame_threshold;
+    logic [DESC_CNT_W-1:0]                  desc_reserve;
     logic [31:0]                            age_period;
   } bj_cfg_t;
 

@@ -741,6 +741,7 @@ module tb_mgmt;
     check(cfg.age_period == model[at("AGE_PERIOD")], "cfg age_period");
     check(32'(cfg.reserve_pre) == model[at("ADM_RESERVE_PRE")], "cfg reserve_pre");
     check(32'(cfg.adm_headroom) == model[at("ADM_HEADROOM")], "cfg adm_headroom");
+    check(32'(cfg.desc_reserve) == model[at("DESC_RESERVE")], "cfg desc_reserve");
     for (int c = 0; c < NUM_CLASSES; c++) begin
       check(32'(cfg.class_threshold[c]) == model[at($sformatf("CLASS_THRESHOLD_%0d", c))],
             "cfg class_threshold");
