@@ -1,17 +1,27 @@
 // Descriptor ownership on the free side of the queue manager. The harness
-// plays the linker and the queues: it takes an entry only when one is
-// offered and returns only entries it holds. We show that every entry
-// handed out is one the harness does not hold and that the free count is
-// exact. The queue_order job assumes both of the unit's free list.
+// plays the enqueue check, the linker and the queues: it promises copies
+// with a free reserve and a free split into express and preemptable copies,
+// takes an entry only for a promised copy and when one is offered, and
+// returns only entries it holds. We show that every entry handed out is one
+// the harness does not hold, that the free count is exact, that promised
+// copies never outnumber the free entries, and that a frame with a
+// preemptable copy is taken only when it leaves the reserve free. The
+// queue_order job assumes the first two of the unit's free list.
 
 module bj_fv_queue_free
   import bj_pkg::*;
-(
+#(
+    parameter int CopiesW = $clog2(NUM_PORTS + 1)
+) (
     input logic                  clk_i,
     input logic                  rst_ni,
     input logic                  return_i,
     input logic [DESC_IDX_W-1:0] return_entry_i,
-    input logic                  take_i
+    input logic                  take_i,
+    input logic                  promise_i,
+    input logic [  CopiesW-1:0]  copies_i,
+    input logic [  CopiesW-1:0]  express_copies_i,
+    input logic [DESC_CNT_W-1:0] reserve_i
 );
 
   localparam int Pool = NUM_DESC - NUM_QUEUES;
@@ -27,21 +37,68 @@ module bj_fv_queue_free
   logic [DESC_IDX_W-1:0] alloc_entry;
   logic [DESC_CNT_W-1:0] free_count;
   logic alloc_take;
+  logic express_ok;
+  logic preempt_ok;
+  logic [DESC_CNT_W-1:0] avail;
+  logic [DESC_CNT_W-1:0] promised_q;
 
-  assign alloc_take = take_i && alloc_valid;
+  assign alloc_take = take_i && alloc_valid && promised_q != '0;
 
   bj_qm_free #(
-      .FIRST_FREE(NUM_QUEUES)
+      .FIRST_FREE(NUM_QUEUES),
+      .COPIES_W  (CopiesW)
   ) u_dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .return_i      (return_i),
-      .return_entry_i(return_entry_i),
-      .alloc_valid_o (alloc_valid),
-      .alloc_take_i  (alloc_take),
-      .alloc_entry_o (alloc_entry),
-      .free_o        (free_count)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .return_i        (return_i),
+      .return_entry_i  (return_entry_i),
+      .reserve_i       (reserve_i),
+      .copies_i        (copies_i),
+      .express_copies_i(express_copies_i),
+      .express_ok_o    (express_ok),
+      .preempt_ok_o    (preempt_ok),
+      .promise_i       (promise_i),
+      .avail_o         (avail),
+      .alloc_valid_o   (alloc_valid),
+      .alloc_take_i    (alloc_take),
+      .alloc_entry_o   (alloc_entry),
+      .free_o          (free_count)
   );
+
+  // Copies taken by the rule: express copies while they fit the unpromised
+  // free entries, and all copies of a frame with a preemptable copy only
+  // when they leave the reserve
+  logic express_fit;
+  logic all_fit;
+  logic preempt_taken;
+  logic [CopiesW-1:0] taken;
+
+  assign express_fit = 32'(express_copies_i) <= 32'(avail);
+  assign all_fit = 32'(copies_i) + 32'(reserve_i) <= 32'(avail);
+  assign preempt_taken = promise_i && all_fit && copies_i != express_copies_i;
+  assign taken = !promise_i ? '0 : all_fit ? copies_i : express_fit ? express_copies_i : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      promised_q <= '0;
+    end else begin
+      promised_q <= promised_q + DESC_CNT_W'(taken) - DESC_CNT_W'(alloc_take);
+    end
+  end
+
+  // History for the reserve check
+  logic preempt_taken_q;
+  logic [DESC_CNT_W-1:0] reserve_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preempt_taken_q <= 1'b0;
+      reserve_q <= '0;
+    end else begin
+      preempt_taken_q <= preempt_taken;
+      reserve_q <= reserve_i;
+    end
+  end
 
   // Reset in the first cycle only
   logic started_q = 1'b0;
@@ -67,6 +124,8 @@ module bj_fv_queue_free
   always_comb begin
     assume (rst_ni == started_q);
     if (return_i) assume (held_q[return_entry_i]);
+    assume (express_copies_i <= copies_i);
+    assume (32'(copies_i) <= NUM_PORTS);
   end
 
   // Free list RAM as a read would see it
@@ -203,6 +262,10 @@ module bj_fv_queue_free
     if (rst_ni) begin
       assert (!alloc_valid || !held_q[alloc_entry]);
       assert (32'(free_count) == free_total);
+      assert (32'(avail) + 32'(promised_q) == free_total);
+      assert (express_ok == express_fit);
+      assert (preempt_ok == all_fit);
+      assert (!preempt_taken_q || avail >= reserve_q);
       assert (!return_i || u_dut.ram_wready);
       assert (stage_ok == '1);
       assert (slots_ok == '1);

@@ -136,7 +136,7 @@ module bj_qm_free
   // checks are single compares against flop values.
   logic [DESC_CNT_W-1:0] avail_q;
   logic [DESC_CNT_W-1:0] avail_base;
-  logic [DESC_CNT_W:0] spare;
+  logic [  DESC_CNT_W:0] spare;
 
   assign spare        = {1'b0, avail_q} - {1'b0, reserve_i};
   assign express_ok_o = DESC_CNT_W'(express_copies_i) <= avail_q;
@@ -166,8 +166,8 @@ module bj_qm_free
   `BJ_ASSERT(FreeInRange, 32'(free_o) <= NUM_DESC)
   `BJ_ASSERT(AvailHeld, avail_q <= free_o)
   `BJ_ASSERT(ExpressWithinCopies, express_copies_i <= copies_i)
-  `BJ_ASSERT(PreemptKeepsReserve, promise_i && preempt_ok_o |->
-                                  32'(avail_q) >= 32'(copies_i) + 32'(reserve_i))
+  `BJ_ASSERT(PreemptKeepsReserve,
+             promise_i && preempt_ok_o |-> 32'(avail_q) >= 32'(copies_i) + 32'(reserve_i))
   `BJ_ASSERT(ReturnNotFromBump, return_i |-> 32'(return_entry_i) < 32'(bump_q))
   `BJ_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
 

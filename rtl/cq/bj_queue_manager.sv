@@ -162,7 +162,7 @@ module bj_queue_manager
 
   always_comb begin
     candidate_count = '0;
-    express_count = '0;
+    express_count   = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       candidate[p] = enq_req_i.dest[p] && cells_fit[p] && frames_fit[p] &&
           (!enq_cut || queue_frames_o[p][enq_class] == '0);
