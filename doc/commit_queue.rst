@@ -252,11 +252,23 @@ thresholds:
 * cells in the queue + ``desc.cells`` <= ``queue_cell_threshold[qclass]``,
 * frames in the queue + 1 <= ``queue_frame_threshold[qclass]``.
 
-The candidates are accepted only if their number fits in the available
-entries, which are the free entries less those already promised to copies
-still waiting to be linked. Otherwise every copy of that frame is refused.
-The accept set, and with it the fanout, is final at this point, and the
-available count is lowered by the fanout right away. Queue counts also
+The candidates are then checked against the available entries, which are
+the free entries less those already promised to copies still waiting to be
+linked, and against the express reserve (``cfg_i.desc_reserve``). A copy is
+express or preemptable by ``PORT_PREEMPT`` of its port for ``qclass``, read
+in the handshake cycle. The express candidates are accepted when their
+number fits in the available entries. The preemptable candidates are
+accepted only when all candidates of the frame fit and leave at least the
+reserve available, so a frame with a preemptable copy never takes a reserved
+entry and a frame whose copies are all express may take the last one.
+When only the express test passes, the express copies are accepted and the
+preemptable ones refused. With a reserve of 0 this is the old rule except
+for that split. Both tests live in ``bj_qm_free`` next to the available
+count, and each compares the late candidate count with a value made from
+flops only (``avail - reserve`` is formed from the count and the register),
+so the check keeps its depth. The accept set, and with it the fanout, is
+final at this point, and the available count is lowered by the fanout right
+away. Queue counts also
 include accepted copies that are not yet linked, so the next check sees them.
 A queue adds an accepted copy to its counters in the cycle after the
 handshake and meanwhile adds it back at ``frames_o`` and ``cells_o``. That
@@ -363,4 +375,11 @@ entry is free again at idle. Cut-through requests arrive in the random
 phases and in a phase of back-to-back broadcast. The test checks that each
 is taken in the cycle it is offered, even while the linker is busy, that
 its copies are at their heads one cycle later, that a copy to a busy queue
-is refused, and that the copies take no entry from the pool.
+is refused, and that the copies take no entry from the pool. The accept mask
+is checked against the reserve rule of ``doc/interface.rst`` for every free
+count the returns in flight allow. A last phase runs 40 rounds at the
+reserve: pops release a few entries more than a new random reserve (1 to 200)
+under new random express classes, and with the free count exact the test
+sends frames whose copies leave exactly the reserve or one entry less,
+express copies that take the last free entry or one more, and multicast with
+express and preemptable copies, until the pool is empty.

@@ -958,8 +958,9 @@ and a default headroom of 54.
 After commit, each copy of a frame is offered to queue (egress port, class).
 The copy is dropped (``TAIL_DROP[c]`` of the egress port) when the queue would
 then hold more than ``QUEUE_CELL_THRESHOLD[c]`` cells or
-``QUEUE_FRAME_THRESHOLD[c]`` frames, or when the descriptor pool can't hold
-every copy. A frame with no copy left is discarded (``COMMIT_COUNT[QUEUE]``).
+``QUEUE_FRAME_THRESHOLD[c]`` frames, or when the descriptor pool refuses it
+by the rule below. A frame with no copy left is discarded
+(``COMMIT_COUNT[QUEUE]``).
 Each receive context always holds up to three cells ahead of its next frame,
 so ``FREE_CELLS`` reads 16,330 (16,384 less 3 for each of the 18 contexts)
 when the switch is idle.
@@ -967,7 +968,39 @@ when the switch is idle.
 The descriptor pool has 16,384 entries. Each of the 72 queues keeps one
 empty entry as its tail, so up to 16,312 copies can be queued and
 ``FREE_DESC`` reads 16,312 when every queue is empty. A popped entry returns
-to the pool within 72 cycles. The queue manager links one copy per cycle, so
+to the pool within 72 cycles.
+
+Part of the pool is kept for express copies. A copy is express when its class
+is express on its egress port (``PORT_PREEMPT`` bit clear) at the enqueue,
+and preemptable otherwise. Let A be ``FREE_DESC`` at the enqueue, that is the
+free entries less those promised to copies still being linked, n the copies
+of the frame that pass their thresholds, and e those of them that are
+express. Then:
+
+* the e express copies are accepted when e <= A,
+* the n - e preemptable copies are accepted when n + ``DESC_RESERVE`` <= A,
+  together with the express ones.
+
+So a frame with a preemptable copy is taken only when ``DESC_RESERVE``
+entries are left free after all its copies, and only express copies take
+the last ``DESC_RESERVE`` entries. When just the first test passes, the
+express copies are accepted and the preemptable copies are tail drops. For
+example, with ``DESC_RESERVE`` at 512 and 515 entries available, a broadcast
+of class 2 to seven ports where class 2 is express on ports 0 to 3 and
+preemptable on ports 4 to 6 gets four copies on ports 0 to 3, and ``FREE_DESC``
+drops to 511. Cut-through copies take no entry and pass this check
+unchanged. A reserve of 0 makes the pool one shared pool again.
+
+The default reserve of 512 entries (``NUM_DESC / 32``, 64 in the reduced
+build) holds 64 express copies for each of the eight network ports. An
+express queue that is served at its line rate holds a handful of frames, and
+64 covers a burst of 64 minimum-size frames into one egress, so a storm of
+preemptable copies can fill the rest of the pool (16,312 - 512 = 15,800
+entries) without dropping an express copy. Software that runs longer express
+bursts should raise it. The frame and cell thresholds of the preemptable
+classes still limit each queue on its own.
+
+The queue manager links one copy per cycle, so
 multicast is limited to one queued copy per cycle for the whole switch, and a
 longer burst fills the commit FIFOs and is dropped at receive
 (``RX_DROP_COMMIT_FULL``).
@@ -2274,6 +2307,12 @@ Global registers
      - 432
      - [14:0] cells the fill pool must hold beyond its margin to admit a
        frame from the shared pool
+   * - 0x0018
+     - ``DESC_RESERVE``
+     - RW
+     - 512
+     - [14:0] descriptors that only express copies may take (see "Queues
+       and admission")
    * - 0x0028
      - ``FREE_CELLS``
      - RO
@@ -2327,7 +2366,8 @@ Global registers
      - Low 32 bits of the switch counter d, d = 0 to 11 (see "Statistics")
 
 The reserve and threshold reset values are ``NUM_CELLS / 128`` and
-``NUM_CELLS`` of the build, 128 and 16,384 at full size.
+``NUM_CELLS`` of the build, 128 and 16,384 at full size. ``DESC_RESERVE``
+resets to ``NUM_DESC / 32``, 512 at full size.
 
 Time registers
 ~~~~~~~~~~~~~~

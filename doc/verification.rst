@@ -408,8 +408,10 @@ Tests
    * - ``storm_isolation``
      - Ports 0 to 3 send express unicast (IMIX) at 25 Gb/s, each to the next,
        while ports 4 to 7 flood preemptable broadcast and multicast at line
-       rate (1.18 copies offered per cycle). Preemptable queues are capped at
-       256 frames. Each express egress starts behind a standing queue, and over
+       rate (1.18 copies offered per cycle). Queue thresholds and
+       ``DESC_RESERVE`` stay at their reset values, so only the descriptor
+       reserve keeps the storm off the express copies' entries. Each express
+       egress starts behind a standing queue, and over
        52,000 cycles its wire must carry no idle and no preemptable octet. Every
        express frame must leave once, whole and in order, with no receive drop
        or error on ports 0 to 3. Each storm port sends frames of one length,
@@ -419,7 +421,8 @@ Tests
        counted in ``TAIL_DROP`` of its egress and class, in the register and
        the class statistics. All counters are then compared with the model
      - Queues and admission, Express delay
-     - Passes
+     - Not yet run without the former cap of 256 frames on the preemptable
+       queues
    * - ``overload_whole``
      - Ports 0 and 1 send 64 to 1,518-octet frames of one class to port 2 at
        25 Gb/s for 60,000 cycles. An express reserve of 1,500 cells, which no
@@ -1328,23 +1331,33 @@ when CI stopped them two hours later.
    * - ``queue_manager``
      - ``bj_queue_manager`` with ``BJ_FORMAL`` (2 ports, 2 classes, 16
        descriptor entries, so the pool is dry at 12 queued copies), free
-       thresholds and pops
+       thresholds, pops, express classes and descriptor reserve
      - Every enqueue handshake is answered exactly once in the next cycle,
        accepts only destinations it asked for and flags a tail drop for each
        other one, and each queue's frame count equals the copies accepted
-       less the copies popped.
+       less the copies popped. A stored frame with an accepted copy in a
+       preemptable queue leaves at least the reserve of its handshake in
+       ``free_desc_o``.
    * - ``queue_free``
      - ``bj_qm_free`` with ``BJ_FORMAL`` (16 entries, the first 4 held as
-       queue tails from reset), free takes and returns
+       queue tails from reset), free promises of up to 2 copies with a free
+       express share, a free reserve, takes of promised entries and returns
      - An entry handed out is never one the harness holds, the free count
        equals the entries it does not hold, and a return always finds the
        RAM ready. Returns come from the harness, only of entries it holds.
+       The available count plus the promised copies equals the free count,
+       so a promised copy always finds an entry. The express answer is
+       exactly "express copies <= available" and the preemptable answer
+       exactly "all copies + reserve <= available", and after a promise
+       that takes a preemptable copy at least the reserve is available.
    * - ``queue_order``
      - ``bj_queue_manager`` with ``BJ_FORMAL``, frame thresholds of 6 or
-       below, free enqueues and pops
+       below, free enqueues, pops, express classes and descriptor reserve
      - Every pop shows the oldest copy accepted into its queue and not yet
-       popped, and each queue's frame count equals its copies. The free list
-       is assumed to offer free entries only, which ``queue_free`` proves.
+       popped, and each queue's frame count equals its copies. A stored frame
+       with an accepted copy in a preemptable queue leaves at least the
+       reserve of its handshake in ``free_desc_o``. The free list is assumed
+       to offer free entries only, which ``queue_free`` proves.
    * - ``tx_express_select``
      - ``bj_tx_select``, free inputs, with a side open when it is idle or
        down to its last beat

@@ -15,7 +15,9 @@ module bj_fv_queue_order
     input bj_enq_req_t                                    enq_req_i,
     input logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0] pop_i,
     input logic        [NUM_CLASSES-1:0][ CELL_CNT_W-1:0] cell_threshold_i,
-    input logic        [NUM_CLASSES-1:0][ DESC_CNT_W-1:0] frame_threshold_i
+    input logic        [NUM_CLASSES-1:0][ DESC_CNT_W-1:0] frame_threshold_i,
+    input logic        [  NUM_PORTS-1:0][NUM_CLASSES-1:0] preempt_i,
+    input logic        [ DESC_CNT_W-1:0]                  reserve_i
 );
 
   localparam int QueueW = $clog2(NUM_QUEUES);
@@ -100,6 +102,8 @@ module bj_fv_queue_order
     cfg = '0;
     cfg.queue_cell_threshold = cell_threshold_i;
     cfg.queue_frame_threshold = frame_threshold_i;
+    cfg.desc_reserve = reserve_i;
+    for (int p = 0; p < NUM_PORTS; p++) cfg.port[p].preempt = preempt_i[p];
   end
 
   bj_queue_manager u_dut (
@@ -486,6 +490,26 @@ module bj_fv_queue_order
       assert (entry_park_ok == '1);
       assert (count_ok);
       assert (handoff_ok == '1);
+    end
+  end
+
+  // A stored frame with an accepted copy in a preemptable queue leaves the
+  // reserve free after all its copies are taken
+  logic [NUM_PORTS-1:0] fired_preempt_q;
+  logic [DESC_CNT_W-1:0] fired_reserve_q;
+  logic fired_cut_q;
+
+  always_ff @(posedge clk_i) begin
+    if (enq_fire) begin
+      for (int p = 0; p < NUM_PORTS; p++) fired_preempt_q[p] <= preempt_i[p][enq_req_i.desc.qclass];
+      fired_reserve_q <= reserve_i;
+      fired_cut_q <= enq_req_i.desc.cut;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && rsp_valid && !fired_cut_q && (rsp_accept & fired_preempt_q) != '0) begin
+      assert (free_desc >= fired_reserve_q);
     end
   end
 

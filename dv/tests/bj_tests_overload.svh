@@ -2,7 +2,6 @@
 
 localparam int ISO_GROUP = 3;
 localparam int ISO_FANOUT = 7;
-localparam int ISO_QUEUE_FRAMES = 256;
 
 // Storm frames of one length, cast and class per port, so the model can stand any of a port's
 // frames in for another when it books the drops
@@ -111,8 +110,8 @@ task test_storm_isolation();
     reg_write(port_addr(p, PREG_VLAN), 32'(((p + NUM_FAST_PORTS) % NUM_NET_PORTS) << 12 | 1));
   end
 
-  // Preemptable queues are capped, so that the storm can't take the descriptor pool
-  for (int c = 0; c < 4; c++) reg_write(REG_QUEUE_FRAME_THRESHOLD + 4 * c, ISO_QUEUE_FRAMES);
+  // Queue thresholds stay at their reset values, so only the descriptor reserve keeps the
+  // storm's copies off the entries the express queues need
 
   cf = load_cases(case_dir, "imix");
   largest = 0;

@@ -69,13 +69,17 @@ module tb_queue_manager;
   int cut_copies = 0;
   int cut_refused = 0;
   int cuts_while_linking = 0;
+  int mixed_partial = 0;
+  int reserve_kept = 0;
+  int reserve_refused = 0;
+  int reserve_last = 0;
+  int reserve_express_refused = 0;
 
   // Answer expected for the handshake of the last cycle
   bit answer_due = 1'b0;
   bj_enq_req_t answer_req;
   bit [NUM_PORTS-1:0] answer_candidates;
-  bit answer_must_accept;
-  bit answer_must_refuse;
+  bit [NUM_PORTS-1:0] answer_allowed[$];
   bit answer_cut;
 
   // Traffic knobs
@@ -87,6 +91,8 @@ module tb_queue_manager;
   int cells_limit = 145;
   int classes = NUM_CLASSES;
   bit pool_edge = 1'b0;
+  bit reserve_edge = 1'b0;
+  int pop_until_free = -1;
   bit request_held = 1'b0;
 
   function automatic bit chance(int percent);
@@ -121,6 +127,69 @@ module tb_queue_manager;
     return free_upper() - (recent < NUM_QUEUES ? recent : NUM_QUEUES);
   endfunction
 
+  // Copies accepted from the candidates with avail unpromised free entries.
+  // Express copies may take every free entry. Preemptable copies are taken
+  // only when the frame's copies leave at least the reserve free.
+  function automatic bit [NUM_PORTS-1:0] rule_accept(bit [NUM_PORTS-1:0] candidates,
+                                                     bit [NUM_PORTS-1:0] express, int avail,
+                                                     int reserve);
+    bit [NUM_PORTS-1:0] result = '0;
+    if (ones(candidates & express) <= avail) result |= candidates & express;
+    if (ones(candidates) + reserve <= avail) result |= candidates & ~express;
+    return result;
+  endfunction
+
+  function automatic bit [NUM_PORTS-1:0] express_ports(int c);
+    bit [NUM_PORTS-1:0] mask;
+    for (int p = 0; p < NUM_PORTS; p++) mask[p] = !cfg_i.port[p].preempt[c];
+    return mask;
+  endfunction
+
+  // k ports picked at random from mask
+  function automatic bit [NUM_PORTS-1:0] pick_ports(bit [NUM_PORTS-1:0] mask, int k);
+    bit [NUM_PORTS-1:0] result = '0;
+    int left = k;
+    while (left > 0 && mask != '0) begin
+      int p = $urandom % NUM_PORTS;
+      if (mask[p]) begin
+        result[p] = 1'b1;
+        mask[p] = 1'b0;
+        left--;
+      end
+    end
+    return result;
+  endfunction
+
+  // Request at the reserve boundary while the free count is exact: a frame
+  // with a preemptable copy whose copies leave the reserve or one entry
+  // less, or express copies that take the last free entries or one more
+  task automatic reserve_request(ref bj_enq_req_t r);
+    bit [NUM_PORTS-1:0] express;
+    int avail;
+    int reserve;
+    int n;
+    int k;
+    avail = free_upper();
+    reserve = int'(cfg_i.desc_reserve);
+    express = express_ports(int'(r.desc.qclass));
+    if (avail >= reserve && chance(60)) begin
+      n = avail - reserve + int'(chance(50));
+      if (n < 1) n = 1;
+      if (n > NUM_PORTS) n = NUM_PORTS;
+      k = 1 + $urandom % n;
+      if (k > ones(~express)) k = ones(~express);
+      if (n - k > ones(express)) k = n - ones(express);
+      r.dest = pick_ports(~express, k) | pick_ports(express, n - k);
+    end else begin
+      n = avail + int'(chance(50));
+      if (n < 1) n = 1;
+      if (n > ones(express)) n = ones(express);
+      r.dest = pick_ports(express, n);
+      if (chance(50)) r.dest |= pick_ports(~express, 1 + $urandom % 3);
+    end
+    if (r.dest == '0) r.dest = NUM_PORTS'(1 << ($urandom % NUM_PORTS));
+  endtask
+
   task automatic new_request();
     bj_enq_req_t r;
     r = bj_enq_req_t'({$urandom, $urandom, $urandom, $urandom});
@@ -144,6 +213,7 @@ module tb_queue_manager;
     if (pool_edge && free_upper() > 0 && free_upper() < NUM_PORTS) begin
       r.dest = NUM_PORTS'((1 << (free_upper() + int'(chance(50)))) - 1);
     end
+    if (reserve_edge && free_lower() == free_upper()) reserve_request(r);
     enq_req_i   = r;
     enq_valid_i = 1'b1;
   endtask
@@ -197,10 +267,36 @@ module tb_queue_manager;
       answer_candidates[p] = cell_ok && frame_ok;
     end
     n = ones(answer_candidates);
-    answer_must_accept = answer_cut || n <= free_lower();
-    answer_must_refuse = !answer_cut && n > free_upper();
-    if (n != 0 && n == free_upper()) pool_edges++;
-    if (answer_must_refuse) pool_drops++;
+    answer_allowed.delete();
+    if (answer_cut) begin
+      answer_allowed.push_back(answer_candidates);
+    end else begin
+      bit [NUM_PORTS-1:0] express;
+      int reserve;
+      int e;
+      express = express_ports(c);
+      reserve = int'(cfg_i.desc_reserve);
+      e = ones(answer_candidates & express);
+      // The free count is known only within the returns still on their way
+      for (int avail = free_lower(); avail <= free_upper(); avail++) begin
+        bit [NUM_PORTS-1:0] outcome;
+        bit seen = 1'b0;
+        outcome = rule_accept(answer_candidates, express, avail, reserve);
+        foreach (answer_allowed[i]) if (answer_allowed[i] == outcome) seen = 1'b1;
+        if (!seen) answer_allowed.push_back(outcome);
+      end
+      if (n != 0 && n == free_upper()) pool_edges++;
+      if (answer_allowed.size() == 1 && answer_allowed[0] != answer_candidates) pool_drops++;
+      // Cases at the reserve with an exact free count
+      if (free_lower() == free_upper() && n != 0) begin
+        int avail = free_upper();
+        if (e != n && e != 0 && answer_allowed[0] == (answer_candidates & express)) mixed_partial++;
+        if (e != n && n + reserve == avail && reserve > 0) reserve_kept++;
+        if (e != n && n + reserve == avail + 1 && reserve > 0) reserve_refused++;
+        if (e != 0 && e == avail && reserve >= avail) reserve_last++;
+        if (e != 0 && e == avail + 1 && reserve > avail) reserve_express_refused++;
+      end
+    end
     answer_due = 1'b1;
   endtask
 
@@ -211,12 +307,11 @@ module tb_queue_manager;
     bj_desc_t d;
     check(enq_rsp_valid_o, "no answer one cycle after the enqueue");
     acc = enq_rsp_accept_o;
-    if (answer_must_accept) begin
-      check(acc == answer_candidates, $sformatf("accept %b expected %b", acc, answer_candidates));
-    end else if (answer_must_refuse) begin
-      check(acc == '0, $sformatf("accept %b expected none (pool)", acc));
-    end else begin
-      check(acc == answer_candidates || acc == '0, "accept is neither all nor none");
+    begin
+      bit allowed = 1'b0;
+      foreach (answer_allowed[i]) if (acc == answer_allowed[i]) allowed = 1'b1;
+      check(allowed, $sformatf("accept %b, candidates %b, expected one of %p", acc,
+                               answer_candidates, answer_allowed));
     end
     c = int'(answer_req.desc.qclass);
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -305,7 +400,8 @@ module tb_queue_manager;
       popped_ports = 0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         pop_i[p][c] = 1'b0;
-        if (head_valid_o[p][c] && popped_ports < 2 && chance(p_pop)) begin
+        if (head_valid_o[p][c] && popped_ports < 2 && chance(p_pop) &&
+            (pop_until_free < 0 || free_upper() < pop_until_free)) begin
           pop_i[p][c] = 1'b1;
           popped_ports++;
           void'(model[p][c].pop_front());
@@ -367,6 +463,7 @@ module tb_queue_manager;
     if (!$value$plusargs("seed=%d", seed)) seed = 11;
     void'($urandom(seed));
     cfg_next = bj_cfg_t'({32{$urandom}});
+    cfg_next.desc_reserve = '0;
     set_thresholds(1'b0);
     cfg_i = cfg_next;
     enq_valid_i = 1'b0;
@@ -427,7 +524,8 @@ module tb_queue_manager;
     check(free_upper() < NUM_PORTS, "pool not exhausted by multicast");
     drain_and_check();
 
-    // Mixed traffic again, multicast heavy, with pool pressure
+    // Mixed traffic again, multicast heavy, with pool pressure and a reserve
+    cfg_next.desc_reserve = DESC_CNT_W'(32 + $urandom % 200);
     set_thresholds(1'b0);
     for (int c = 0; c < NUM_CLASSES; c++)
     cfg_next.queue_frame_threshold[c] = DESC_CNT_W'(FramesMax);
@@ -450,6 +548,43 @@ module tb_queue_manager;
     run(10000);
     drain_and_check();
 
+    // Reserve boundary. The pool is run down to a few entries, and in each
+    // round pops release a few entries more than a new reserve. Requests
+    // then take the pool through the reserve to empty, with the free count
+    // exact at every request.
+    p_cut = 0;
+    set_thresholds(1'b1);
+    cfg_next.desc_reserve = '0;
+    cells_limit = 4;
+    classes = NUM_CLASSES;
+    p_multicast = 0;
+    p_pop = 0;
+    p_enq = 100;
+    generate_enq = 1'b1;
+    while (free_upper() > 8) run(1);
+    generate_enq = 1'b0;
+    finish_request();
+    for (int round = 0; round < 40; round++) begin
+      cfg_next.desc_reserve = DESC_CNT_W'(1 + $urandom % 200);
+      for (int p = 0; p < NUM_PORTS; p++) cfg_next.port[p].preempt = NUM_CLASSES'($urandom);
+      pop_until_free = int'(cfg_next.desc_reserve) + 4 + $urandom % 16;
+      p_pop = 30;
+      while (free_upper() < pop_until_free) run(1);
+      p_pop = 0;
+      pop_until_free = -1;
+      run(ReturnWindow + NUM_QUEUES);
+      reserve_edge = 1'b1;
+      p_enq = 60;
+      generate_enq = 1'b1;
+      start = cycle;
+      while (free_upper() > 0 && cycle - start < 400) run(1);
+      generate_enq = 1'b0;
+      finish_request();
+      run(1);
+      reserve_edge = 1'b0;
+    end
+    drain_and_check();
+
     $display("tb_queue_manager: %0d enqueues, %0d copies, %0d pops", enqueues, copies, pops);
     $display("tb_queue_manager: refused copies %0d on cells, %0d on frames, %0d frames on the pool",
              cell_drops, frame_drops, pool_drops);
@@ -461,6 +596,10 @@ module tb_queue_manager;
           "too few cut-through enqueues");
     check(cell_drops > 100 && frame_drops > 100 && pool_drops > 20, "too few tail drops");
     check(cell_edges > 10 && frame_edges > 10 && pool_edges > 0, "threshold edges not reached");
+    $display("tb_queue_manager: reserve cases %0d kept, %0d refused, %0d last entries, %0d express refused, %0d mixed",
+             reserve_kept, reserve_refused, reserve_last, reserve_express_refused, mixed_partial);
+    check(reserve_kept > 10 && reserve_refused > 10 && reserve_last > 10 &&
+          reserve_express_refused > 5 && mixed_partial > 10, "reserve boundary not reached");
     $display("PASS tb_queue_manager: %0d checks", checks);
     $finish;
   end
