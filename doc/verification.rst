@@ -1379,6 +1379,13 @@ when CI stopped them two hours later.
        ``exp_eligible_o``, counted as ``bj_tx_assert_express`` counts, and
        never without such a cycle.
 
+With the descriptor reserve, ``make formal-queue_manager`` proved in 2 min
+14 s and ``make formal-queue_free`` in 20 min of wall time (k-induction) on
+the shared machine at a load average of about 40. ``make
+formal-queue_order`` passed its base case and was stopped undecided by its
+2,400 s limit at a load average of about 80, so it is not yet proved with the
+reserve.
+
 The three cell jobs make up the cell ownership proof of the buffer manager at
 32 cells, and they meet at the free lists. Each harness keeps a map with the
 state of every cell, updated from the ports of the units. In ``cell_alloc`` a
