@@ -1382,9 +1382,9 @@ when CI stopped them two hours later.
 With the descriptor reserve, ``make formal-queue_manager`` proved in 2 min
 14 s and ``make formal-queue_free`` in 20 min of wall time (k-induction) on
 the shared machine at a load average of about 40. ``make
-formal-queue_order`` passed its base case and was stopped undecided by its
-2,400 s limit at a load average of about 80, so it is not yet proved with the
-reserve.
+formal-queue_order`` proved in 37 min at a load average of about 70, close to
+its 2,400 s limit, after a first run at the same load was stopped undecided
+by that limit.
 
 The three cell jobs make up the cell ownership proof of the buffer manager at
 32 cells, and they meet at the free lists. Each harness keeps a map with the
