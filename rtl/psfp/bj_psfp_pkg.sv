@@ -41,15 +41,18 @@ package bj_psfp_pkg;
     bj_sid_key_t             key;
   } bj_sid_entry_t;
 
-  // Bits of the tuple that an entry compares, one care bit for the EtherType
+  // Compared form of an entry. The tuple bits other than the EtherType go in
+  // pairs, each pair with the set of its four values that match, and the
+  // EtherType keeps its key and one care bit.
+  localparam int SID_PAIR_BITS = 1 + PCP_W + VID_W + 2 * MAC_W;
+  localparam int SID_PAIRS = SID_PAIR_BITS / 2;
+  localparam int ETYPE_W = 16;
+
   typedef struct packed {
-    logic             is_tagged;
-    logic             etype;
-    logic [PCP_W-1:0] pcp;
-    logic [VID_W-1:0] vid;
-    logic [MAC_W-1:0] sa;
-    logic [MAC_W-1:0] da;
-  } bj_sid_care_t;
+    logic [SID_PAIRS-1:0][3:0] pair_set;
+    logic                      etype_care;
+    logic [ETYPE_W-1:0]        etype;
+  } bj_sid_match_t;
 
   // Stream filter entry, bits [35:0] of the table data
   typedef struct packed {

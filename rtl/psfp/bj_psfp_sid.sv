@@ -1,8 +1,9 @@
-// Stream identification: 256 key and care entries in flops, compared with
-// every header's tuple at once, lowest index winning. The care bits are
-// built from the mode and masks when an entry is written, so the compare is
-// only an XOR and a mask per bit. Table reads come from a copy of the whole
-// entry in a RAM, which also holds the masks and mode as written.
+// Stream identification: 256 entries in flops, compared with every header's
+// tuple at once, lowest index winning. An entry is kept in its compared form,
+// a set of matching values for each pair of tuple bits plus the EtherType key
+// and care bit, which is built once when the entry is written. Table reads
+// come from a copy of the whole entry in a RAM, which also holds the masks
+// and mode as written.
 
 `include "bj_assert.svh"
 
@@ -29,58 +30,98 @@ module bj_psfp_sid
     output bj_sid_entry_t                    rdata_o
 );
 
-  // Care bits of a written entry. DA plus VID mode is a fixed mask.
-  bj_sid_care_t write_care;
-  bj_sid_key_t write_key;
+  localparam int PairValues = 4;
+
+  // Compared form of a written entry. DA plus VID mode is a fixed mask.
+  logic [SID_PAIR_BITS-1:0] write_care_bits;
+  logic [SID_PAIR_BITS-1:0] write_key_bits;
+  bj_sid_match_t write_match;
 
   always_comb begin
-    write_care.is_tagged = wdata_i.tagged_care;
+    bj_sid_key_t key;
+    key = wdata_i.key;
     if (wdata_i.mode) begin
-      write_care.etype = 1'b0;
-      write_care.pcp   = '0;
-      write_care.vid   = '1;
-      write_care.sa    = '0;
-      write_care.da    = '1;
+      write_care_bits = {wdata_i.tagged_care, {PCP_W{1'b0}}, {VID_W{1'b1}}, {MAC_W{1'b0}},
+                         {MAC_W{1'b1}}};
+      write_match.etype_care = 1'b0;
     end else begin
-      write_care.etype = wdata_i.etype_care;
-      write_care.pcp   = wdata_i.pcp_mask;
-      write_care.vid   = wdata_i.vid_mask;
-      write_care.sa    = wdata_i.sa_mask;
-      write_care.da    = wdata_i.da_mask;
+      write_care_bits = {wdata_i.tagged_care, wdata_i.pcp_mask, wdata_i.vid_mask, wdata_i.sa_mask,
+                         wdata_i.da_mask};
+      write_match.etype_care = wdata_i.etype_care;
     end
-    write_key = wdata_i.key;
+    write_key_bits = {key.is_tagged, key.pcp, key.vid, key.sa, key.da};
+    write_match.etype = key.etype;
+
+    for (int p = 0; p < SID_PAIRS; p++) begin
+      for (int v = 0; v < PairValues; v++) begin
+        write_match.pair_set[p][v] =
+            (!write_care_bits[2*p] || write_key_bits[2*p] == v[0]) &&
+            (!write_care_bits[2*p+1] || write_key_bits[2*p+1] == v[1]);
+      end
+    end
   end
 
-  // Entries. The handle is written one cycle after the key, because it is
+  // Write, one cycle after the command. The entry enables are registered as
+  // a pair of one-hot and inverted one-hot words, so that each entry bit
+  // loads through one AND-OR cell rather than a mux and a gate.
+  logic [NUM_STREAM_IDS-1:0] load_q;
+  logic [NUM_STREAM_IDS-1:0] keep_q;
+  logic load_valid_q;
+  bj_sid_match_t load_match_q;
+  logic [SID_HANDLE_W-1:0] load_handle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q <= '0;
+      keep_q <= '1;
+    end else begin
+      for (int i = 0; i < NUM_STREAM_IDS; i++) begin
+        load_q[i] <= write_i && index_i == SID_IDX_W'(i);
+        keep_q[i] <= !(write_i && index_i == SID_IDX_W'(i));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    load_valid_q  <= wdata_i.valid;
+    load_match_q  <= write_match;
+    load_handle_q <= wdata_i.handle;
+  end
+
+  // Entries. The handle is loaded one cycle after the rest, because it is
   // read one stage after the compare, so a lookup sees the whole old entry
   // or the whole new one.
   logic [NUM_STREAM_IDS-1:0] valid_q;
-  bj_sid_care_t [NUM_STREAM_IDS-1:0] care_q;
-  bj_sid_key_t [NUM_STREAM_IDS-1:0] key_q;
+  bj_sid_match_t [NUM_STREAM_IDS-1:0] match_set_q;
   logic [NUM_STREAM_IDS-1:0][SID_HANDLE_W-1:0] handle_q;
-  logic handle_write_q;
-  logic [SID_IDX_W-1:0] handle_index_q;
+  logic [NUM_STREAM_IDS-1:0] handle_load_q;
+  logic [NUM_STREAM_IDS-1:0] handle_keep_q;
   logic [SID_HANDLE_W-1:0] handle_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-      handle_write_q <= 1'b0;
+      handle_load_q <= '0;
+      handle_keep_q <= '1;
     end else begin
-      if (write_i) valid_q[index_i] <= wdata_i.valid;
-      handle_write_q <= write_i;
+      for (int i = 0; i < NUM_STREAM_IDS; i++) begin
+        if (load_q[i]) valid_q[i] <= load_valid_q;
+      end
+      handle_load_q <= load_q;
+      handle_keep_q <= keep_q;
     end
   end
 
-  // Key, care and handle need no reset, because a clear valid bit hides them
+  // Compared form and handle need no reset, because a clear valid bit hides
+  // them
   always_ff @(posedge clk_i) begin
-    if (write_i) begin
-      care_q[index_i] <= write_care;
-      key_q[index_i]  <= write_key;
-      handle_index_q  <= index_i;
-      handle_data_q   <= wdata_i.handle;
+    for (int i = 0; i < NUM_STREAM_IDS; i++) begin
+      match_set_q[i] <= (match_set_q[i] & {$bits(bj_sid_match_t){keep_q[i]}}) |
+          (load_match_q & {$bits(bj_sid_match_t){load_q[i]}});
+      handle_q[i] <= (handle_q[i] & {SID_HANDLE_W{handle_keep_q[i]}}) |
+          (handle_data_q & {SID_HANDLE_W{handle_load_q[i]}});
     end
-    if (handle_write_q) handle_q[handle_index_q] <= handle_data_q;
+    handle_data_q <= load_handle_q;
   end
 
   // Read copy
@@ -104,12 +145,16 @@ module bj_psfp_sid
       .rdata_o(rdata_o)
   );
 
-  // Lookup key
+  // Lookup key, each pair of bits decoded to one of four values
   logic key_valid_q;
-  bj_sid_key_t look_key_q;
+  logic [SID_PAIRS-1:0][PairValues-1:0] look_pair_q;
+  logic [ETYPE_W-1:0] look_etype_q;
 
   always_ff @(posedge clk_i) begin
-    look_key_q <= look_key_i;
+    logic [SID_PAIR_BITS-1:0] bits;
+    bits = {look_key_i.is_tagged, look_key_i.pcp, look_key_i.vid, look_key_i.sa, look_key_i.da};
+    for (int p = 0; p < SID_PAIRS; p++) look_pair_q[p] <= PairValues'(1) << bits[2*p+:2];
+    look_etype_q <= look_key_i.etype;
   end
 
   // Compare
@@ -119,15 +164,11 @@ module bj_psfp_sid
 
   always_comb begin
     for (int i = 0; i < NUM_STREAM_IDS; i++) begin
-      bj_sid_key_t diff;
-      diff = look_key_q ^ key_q[i];
       match[i] = valid_q[i] &&
-          !(care_q[i].is_tagged && diff.is_tagged) &&
-          !(care_q[i].etype && |diff.etype) &&
-          ((diff.pcp & care_q[i].pcp) == '0) &&
-          ((diff.vid & care_q[i].vid) == '0) &&
-          ((diff.sa & care_q[i].sa) == '0) &&
-          ((diff.da & care_q[i].da) == '0);
+          !(match_set_q[i].etype_care && match_set_q[i].etype != look_etype_q);
+      for (int p = 0; p < SID_PAIRS; p++) begin
+        match[i] &= |(match_set_q[i].pair_set[p] & look_pair_q[p]);
+      end
     end
   end
 
@@ -203,6 +244,9 @@ module bj_psfp_sid
 
   `BJ_ASSERT(SidOneAccess, !(write_i && read_i))
   `BJ_ASSERT(SidNoAccessInInit, init_i |-> !write_i && !read_i)
+  `BJ_ASSERT(SidOneLoad, $onehot0(load_q))
+  `BJ_ASSERT(SidKeepIsNotLoad, keep_q == ~load_q)
+  `BJ_ASSERT(SidHandleKeepIsNotLoad, handle_keep_q == ~handle_load_q)
   `BJ_ASSERT_KNOWN(SidHitKnown, hit_o)
   `BJ_ASSERT(SidHandleKnown, hit_o |-> !$isunknown(handle_o))
 
