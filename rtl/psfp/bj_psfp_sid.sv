@@ -162,14 +162,17 @@ module bj_psfp_sid
   logic [NUM_STREAM_IDS-1:0] match_q;
   logic match_valid_q;
 
-  always_comb begin
-    for (int i = 0; i < NUM_STREAM_IDS; i++) begin
-      match[i] = valid_q[i] &&
-          !(match_set_q[i].etype_care && match_set_q[i].etype != look_etype_q);
+  for (genvar i = 0; i < NUM_STREAM_IDS; i++) begin : g_entry
+    logic [SID_PAIRS-1:0] pair_match;
+
+    always_comb begin
       for (int p = 0; p < SID_PAIRS; p++) begin
-        match[i] &= |(match_set_q[i].pair_set[p] & look_pair_q[p]);
+        pair_match[p] = |(match_set_q[i].pair_set[p] & look_pair_q[p]);
       end
     end
+
+    assign match[i] = valid_q[i] && &pair_match &&
+        !(match_set_q[i].etype_care && match_set_q[i].etype != look_etype_q);
   end
 
   always_ff @(posedge clk_i) begin
