@@ -20,8 +20,8 @@ The unit has five parts.
    * - ``bj_psfp``
      - Table commands, header path, policing stages 1, 2 and 8, statistics
    * - ``bj_psfp_sid``
-     - Stream identification, 256 key and care entries in flops and a RAM
-       copy of the entries for table reads
+     - Stream identification, 256 entries in flops in their compared form
+       and a RAM copy of the entries for table reads
    * - ``bj_psfp_wildcard``
      - ``WILDCARD``, ``ENABLE`` and ``PRIORITY`` of the 256 filters in flops,
        and the wildcard match by PCP
@@ -65,21 +65,36 @@ header whose own filter has ``WILDCARD`` set is not filtered, which is checked
 on the entry read at t+5. The wildcard flags are 256 x 4 flops, and the
 compare is a 3-bit equality per filter.
 
-The match of one entry is ``valid && ((key ^ entry.key) & care) == 0``. The
-care bits are built when the entry is written, from its masks, or fixed to
-DA and VID (plus TAGGED when ``TAGGED_CARE`` is set) in ``MODE`` 1, and the
-flops keep only the valid bit, the key, the care bits and the handle. The
-EtherType has one care bit for its 16 key bits. The masks and mode as written
-go to a ``bj_ram_sp`` copy of 256 whole entries (one ``fakeram7_256x256``),
-and a table read is answered from there, so the flops have no read mux.
-Building the care bits at the compare instead costs a mode mux on every
-mask bit of every entry, and reading the flops back costs a 256-way mux of
-251 bits. The compare and the handle read
-happen in different cycles, so a write that changed both at once could show
-a lookup the old key with the new handle. To avoid that, we write the key,
-masks, mode and valid bit in one cycle and the handle one cycle later. A lookup
-compared before the write reads the old handle, and one compared after it
-reads the new one.
+An entry matches when it is valid and every care bit of the tuple equals its
+key bit. We keep each entry in flops in its compared form, built once when
+the entry is written. The tuple bits other than the EtherType (TAGGED, PCP,
+VID, SA and DA, 112 bits) go in 56 pairs, and for every pair the entry holds
+the set of the four values that match, so a pair whose bits are both masked
+holds all four, and a pair with both bits cared for holds exactly one. The
+EtherType keeps its 16 key bits and its one care bit. ``MODE`` 1 fixes the
+care bits to DA and VID (plus TAGGED when ``TAGGED_CARE`` is set) before the
+sets are built. At t+1 each pair of the header's tuple is decoded to one of
+four lines, so the compare of a pair is an AND-OR of four bits, and an entry
+matches when all 56 pairs, the EtherType and the valid bit agree. For
+example, a DA mask of 0xFFFFFFFFFFF0 leaves the two lowest pairs of the DA
+with all four values, and every pair above holds only the value of its two
+key bits.
+
+The flops keep 241 bits per entry for the compare, the valid bit and the
+8-bit handle. The masks and mode as written go to a ``bj_ram_sp`` copy of 256
+whole entries (one ``fakeram7_256x256``), and a table read is answered from
+there, so the flops have no read mux.
+
+A write loads the entry one cycle after the command. The command registers
+the built entry once, and a one-hot load word and its inverse for the 256
+entries, so every entry bit takes the new value through one AND-OR of its
+own value and the registered entry. The compare and the handle read happen
+in different cycles, so a write that changed both at once could show a
+lookup the old key with the new handle. To avoid that, we load the compared
+form and the valid bit in one cycle and the handle one cycle later. A lookup
+compared before the load reads the old handle, and one compared after it
+reads the new one. A lookup therefore sees a written entry from the second
+cycle after the command.
 
 The wildcard flags are compared at t+2 and the table is read at t+5, so a
 filter write that landed in both at once could give a header old flags and a
