@@ -22,7 +22,7 @@ endif
 
 TOP_BIN := $(BUILD)/top/Vtb_top
 
-.PHONY: all lint elab cases test coverage coverage-report mutants formal clean
+.PHONY: all lint elab boundary cases test coverage coverage-report mutants formal clean
 
 all: lint elab test
 
@@ -39,6 +39,12 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: no latch, combinational loop, undriven or multiply driven net"
+
+# Hierarchical timing: every signal between units is registered on one side,
+# and the top holds only wiring
+boundary:
+	@mkdir -p $(BUILD)/boundary
+	$(PYTHON) syn/boundary.py --build $(BUILD)/boundary
 
 SOURCES := $(shell find rtl dv -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.vlt')
 
