@@ -115,7 +115,7 @@ module bj_mgmt_stat_ram
     else if (s2_hit_q[2]) old_value = s5_sum_q;
     else if (s2_zero_q) old_value = '0;
     else old_value = s2_data_q;
-    for (int f = 0; f < FIELDS; f++) sum[f] = old_value[f] + STAT_W'(s2_incr_q[f]);
+    for (int f = 0; f < FIELDS; f++) sum[f] = count_add(old_value[f], s2_incr_q[f]);
   end
 
   // Pipeline control
@@ -173,6 +173,40 @@ module bj_mgmt_stat_ram
 
   assign rd_valid_o = s3_valid_q && s3_read_q;
   assign rd_value_o = s3_sum_q;
+
+  // Counter add. The increment bits take a ripple-carry adder and the upper
+  // bits an incrementer in blocks of CarryBlock, because a prefix adder over
+  // all 64 bits of every field was most of the group's cells, and the ripple
+  // takes about a third of the cycle.
+  localparam int CarryBlock = 11;
+
+  if ((STAT_W - STAT_INC_W) % CarryBlock != 0) begin : g_block_check
+    $error("counter bits above the increment must split into whole carry blocks");
+  end
+
+  function automatic logic [STAT_W-1:0] count_add(input logic [STAT_W-1:0] count,
+                                                  input logic [STAT_INC_W-1:0] incr);
+    logic [STAT_W-1:0] result;
+    logic carry;
+    logic block_carry;
+
+    carry = 1'b0;
+    for (int b = 0; b < STAT_INC_W; b++) begin
+      result[b] = count[b] ^ incr[b] ^ carry;
+      carry = (count[b] & incr[b]) | (carry & (count[b] ^ incr[b]));
+    end
+
+    block_carry = carry;
+    for (int b = STAT_INC_W; b < STAT_W; b++) begin
+      if ((b - STAT_INC_W) % CarryBlock == 0) begin
+        carry = block_carry;
+        block_carry = block_carry & (&count[b+:CarryBlock]);
+      end
+      result[b] = count[b] ^ carry;
+      carry = carry & count[b];
+    end
+    return result;
+  endfunction
 
   // Assertions
   `BJ_ASSERT(op_row_in_range, op_valid_i |-> 32'(op_row_i) < ROWS)

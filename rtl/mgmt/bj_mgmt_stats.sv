@@ -153,6 +153,22 @@ module bj_mgmt_stats
     return bucket;
   endfunction
 
+  // Octet sum of the two sides of a port. A ripple-carry adder is a third
+  // of the cells of a prefix adder and has time enough in this stage.
+  function automatic inc_t octet_add(input inc_t total, input logic [LEN_W-1:0] octets);
+    inc_t sum;
+    inc_t addend;
+    logic carry;
+
+    addend = inc_t'(octets);
+    carry = 1'b0;
+    for (int b = 0; b < STAT_INC_W; b++) begin
+      sum[b] = total[b] ^ addend[b] ^ carry;
+      carry = (total[b] & addend[b]) | (carry & (total[b] ^ addend[b]));
+    end
+    return sum;
+  endfunction
+
   // Registered events
   bj_rx_stat_t [NUM_STREAMS-1:0] rx_q;
   bj_tx_stat_t [NUM_STREAMS-1:0] tx_q;
@@ -179,6 +195,43 @@ module bj_mgmt_stats
     end
   end
 
+  // Octets per port, each port in a block of its own to keep the unrolled
+  // adders within the elaboration limit
+  inc_t rx_octets[NUM_PORTS];
+  inc_t tx_octets[NUM_PORTS];
+  inc_t class_octets[NUM_PORTS][NUM_CLASSES];
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_octets
+    inc_t rx_sum;
+    inc_t tx_sum;
+    inc_t [NUM_CLASSES-1:0] class_sum;
+
+    always_comb begin
+      rx_sum = '0;
+      tx_sum = '0;
+      class_sum = '0;
+      for (int side = 0; side < NUM_SIDES; side++) begin
+        bj_rx_stat_t rx;
+        bj_tx_stat_t tx;
+        rx = rx_q[NUM_SIDES*p+side];
+        tx = tx_q[NUM_SIDES*p+side];
+        rx_sum = octet_add(rx_sum, rx.len & {LEN_W{rx.frame}});
+        tx_sum = octet_add(tx_sum, tx.len & {LEN_W{tx.frame}});
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          logic in_class;
+          in_class = tx.frame && tx.tclass == CLASS_W'(c);
+          class_sum[c] = octet_add(class_sum[c], tx.len & {LEN_W{in_class}});
+        end
+      end
+    end
+
+    assign rx_octets[p] = rx_sum;
+    assign tx_octets[p] = tx_sum;
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      assign class_octets[p][c] = class_sum[c];
+    end
+  end
+
   // Increments per row
   logic [NUM_PORTS-1:0][NUM_RX_COUNTERS-1:0][STAT_INC_W-1:0] rx_event;
   logic [NUM_PORTS-1:0][NUM_TX_COUNTERS-1:0][STAT_INC_W-1:0] tx_event;
@@ -196,7 +249,6 @@ module bj_mgmt_stats
         bj_rx_stat_t rx;
         bj_tx_stat_t tx;
         logic [NUM_SIZE_BUCKETS-1:0] bucket;
-        logic [LEN_W-1:0] octets;
         rx = rx_q[NUM_SIDES*p+side];
         tx = tx_q[NUM_SIDES*p+side];
 
@@ -205,8 +257,6 @@ module bj_mgmt_stats
         // mux over the whole increment width for each stream.
         bucket = size_bucket(rx.len);
         rx_event[p][RX_FRAMES_EXP+side] += inc_t'(rx.frame);
-        octets = rx.len & {LEN_W{rx.frame}};
-        rx_event[p][RX_OCTETS] += inc_t'(octets);
         for (int k = 0; k <= int'(CAST_BROADCAST); k++) begin
           rx_event[p][RX_UNICAST+k] += inc_t'(rx.frame && int'(rx.cast) == k);
         end
@@ -226,8 +276,6 @@ module bj_mgmt_stats
         // Transmit
         bucket = size_bucket(tx.len);
         tx_event[p][TX_FRAMES_EXP+side] += inc_t'(tx.frame);
-        octets = tx.len & {LEN_W{tx.frame}};
-        tx_event[p][TX_OCTETS] += inc_t'(octets);
         for (int k = 0; k <= int'(CAST_BROADCAST); k++) begin
           tx_event[p][TX_UNICAST+k] += inc_t'(tx.frame && int'(tx.cast) == k);
         end
@@ -238,12 +286,13 @@ module bj_mgmt_stats
         for (int c = 0; c < NUM_CLASSES; c++) begin
           logic in_class;
           in_class = tx.frame && tx.tclass == CLASS_W'(c);
-          octets = tx.len & {LEN_W{in_class}};
           class_event[p][CLASS_FRAMES+c] += inc_t'(in_class);
-          class_event[p][CLASS_OCTETS+c] += inc_t'(octets);
         end
       end
+      rx_event[p][RX_OCTETS] = rx_octets[p];
+      tx_event[p][TX_OCTETS] = tx_octets[p];
       for (int c = 0; c < NUM_CLASSES; c++) begin
+        class_event[p][CLASS_OCTETS+c] = class_octets[p][c];
         class_event[p][CLASS_TAIL_DROP+c] = inc_t'(tail_drop_q[p][c]);
       end
     end
