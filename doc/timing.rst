@@ -763,6 +763,192 @@ paths below the unit top.
      - ``s_axil_awaddr_i`` through the register decode to ``cfg_o`` and
        ``step_sec_q`` in ``u_regs``.
 
+Stream filtering and management, second area rework
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the first rework ``bj_psfp`` was 400,596 cells against 300,000, with
+332,035 in stream identification (``u_sid``), and ``bj_mgmt`` was 262,234
+against 200,000, with 194,214 in the statistics block (``u_stats``).
+
+In ``u_sid`` the compare was the smaller part. Every one of the 61,952 key
+and care flops was loaded through a mux built from two cells, because ASAP7
+has no flop with an enable, and the compare took about two cells per bit
+(XOR with the key, AND with the care bit) plus the reduction. Each entry
+now holds its compared form (``doc/psfp.rst``): a set of four matching
+values for each of 56 pairs of tuple bits, and the EtherType's key and care
+bit, 241 bits as before. A write registers the built entry and a one-hot
+load word with its inverse, so each entry bit loads through one ``AO22``
+cell, and a pair compares through one AND-OR of four bits against the
+decoded lookup pair. The priority encoder and the handles were left as they
+were. ``make synth-unit UNIT=bj_psfp`` on commit 6e57e61 (one core on a
+machine with a load average near 40, 69 minutes of Yosys wall time and 8
+minutes of processor time) gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Budget
+     - WNS netlist
+     - WNS buffered
+     - TNS buffered
+     - Hold WNS
+     - Largest submodules (cells)
+   * - ``bj_psfp``
+     - 4975fbd
+     - 400,596
+     - 300,000
+     - 1,267
+     - 1,277
+     - 0
+     - 67
+     - ``u_sid`` 332,035, ``u_gate`` 29,031, ``u_meter`` 23,620
+   * - ``bj_psfp``
+     - 6e57e61
+     - 282,351
+     - 300,000
+     - PSFP_NET_WNS
+     - PSFP_WNS
+     - PSFP_TNS
+     - PSFP_HOLD
+     - ``u_sid`` 211,533, ``u_gate`` 29,294, ``u_meter`` 25,635
+
+In the new ``u_sid`` 64,651 cells are flops, 83,853 are ``AO22x1`` (the
+entry loads and part of the compare) and 27,260 are buffers that ABC puts on
+the nets that reach all 256 entries (the lookup pairs, the loaded entry and
+each entry's load enables). The wildcard match is 6,521 and the unit's own
+logic 8,333.
+
+The three largest parts of ``u_stats`` in the netlist of 94a6298 are the
+class counter merge (``u_class_merge``, 40,433), and the class and receive
+counter RAM wrappers (``u_class_ram`` 31,377 and ``u_rx_ram`` 26,850). The
+merge keeps an accumulator of 24 fields for each of the 9 ports in reset
+flops, each with its own adder (72 of them 21 bits wide for the octet
+fields) and a 9-way select of the granted row. Each RAM wrapper adds the
+increments to a whole row of 64-bit counters (24 and 22 fields) with one
+Kogge-Stone adder per field, and keeps four row-wide registers (RAM data,
+sum and the two rows written last) with a five-way select in front of the
+adders for the forwarding. So most of these cells are adders over 64 bits
+whose increments are at most 20 bits wide, and the forwarding registers.
+Management was not synthesized again this round, and it stays at 262,234
+cells, 62,234 over its budget.
+
+
+Hierarchical timing
+-------------------
+
+A linked netlist of the whole switch does not fit this machine (see "Whole
+switch" above), so we close timing unit by unit. Every unit is synthesized
+and timed alone by ``make synth-unit`` at 320 MHz and the slow corner, as a
+netlist and buffered. Each data port has an input or output delay of a
+quarter of the period (``io_max_fraction`` in ``syn/constraint.sdc``), so a
+unit may spend three quarters of a cycle between a port and its own flops.
+If a signal between two units neither leaves a flop in its sender nor enters
+one in its receiver, the two units together may spend one and a half cycles
+on it. The unit figures then hold for the switch only if every such signal
+is registered on one side, or if the two budgets add up to at most one
+cycle. The top level must hold only wiring, because no unit run times its
+logic.
+
+``make boundary`` checks both rules. ``syn/boundary.py`` has Yosys elaborate
+the switch, keeps each unit of ``BJ_UNITS`` (``syn/config.mk``) as a module
+and flattens everything below it and in the top. An output port is
+registered when every bit comes straight from a flop or from a RAM with a
+clocked read, and an input port when every bit goes only to flop or RAM
+write pins (data, enable or reset). Clock and reset are left out. The script
+follows each unit output through the top, gates included, to the unit inputs
+it reaches, and lists every pair of ports that are both unregistered,
+grouped by sending and receiving unit, and every cell of the top besides the
+unit instances. A finding fails the target, and so does a file, budget line,
+unit or driver the script can't find. It elaborates and flattens the whole
+switch, which takes longer than two minutes (``make elab`` alone took six
+minutes of wall time on a loaded machine), so it is a make target and not a
+step of CI.
+
+The first run of ``make boundary`` (commit 06231a5) had not finished when
+this was written. It was in Yosys's memory passes after 45 minutes on a
+machine with a load average near 40, so there are no findings yet. What the
+unit reports already show is that the rule does not hold today. ``bj_commit``
+(``ct_idle_i`` to ``enq_req_o``), ``bj_fwd_pipeline`` (``tbl_req_i`` to
+``tbl_ready_o``) and ``bj_psfp`` (``pol_req_i`` to ``pol_hold_o``) have
+paths straight from an input to an output port, and the top holds the two
+management gearboxes and the OR of the three table responses (2,194 cells in
+``make synth``).
+
+The newest ``make synth-unit`` figures of each unit are these. Cells are
+those of the Yosys netlist, WNS, TNS and hold are after buffering (the
+netlist WNS where no buffered figure was taken), and the commit is the RTL
+that was synthesized. A positive WNS means a TNS of 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - WNS
+     - TNS
+     - Hold WNS
+   * - ``bj_queue_manager``
+     - 06dc5b5
+     - 100,070
+     - 825
+     - 0
+     - 67
+   * - ``bj_commit``
+     - b057e95
+     - 77,595
+     - 889
+     - 0
+     - 55
+   * - ``bj_fwd_pipeline``
+     - e3c38ea
+     - 71,715
+     - 1,353
+     - 0
+     - 67
+   * - ``bj_buffer_manager``
+     - 4975fbd
+     - 325,982
+     - 385
+     - 0
+     - 67
+   * - ``bj_psfp``
+     - PSFP_COMMIT
+     - PSFP_CELLS
+     - PSFP_WNS
+     - PSFP_TNS
+     - PSFP_HOLD
+   * - ``bj_mgmt``
+     - 94a6298
+     - 262,234
+     - 1,000
+     - 0
+     - 67
+   * - ``bj_time_gate``
+     - caccf37
+     - 1,075,112
+     - -80
+     - -85,525
+     - 70
+   * - ``bj_tx_port``, port 0
+     - aa88264
+     - 135,775
+     - 592
+     - 0
+     - 52
+   * - ``bj_rx_adapter``, port 0
+     - 30eeb69
+     - 48,979
+     - 991
+     - 0
+     - 70
+
+The management port's copies of the transmit port and receive adapter
+(143,037 and 66,537 cells in ``make synth``) have not been timed alone.
+
 Placement trial
 ---------------
 

@@ -83,7 +83,7 @@ def read_budgets():
 def run_yosys(units, json_path, log_path):
     unit_modules = ' '.join(f'{unit} {unit}$*' for unit in units)
     script = '\n'.join([
-        f'read_slang -D SYNTHESIS --top {TOP} -f rtl/{TOP}.f',
+        f'read_slang -D SYNTHESIS --keep-hierarchy --top {TOP} -f rtl/{TOP}.f',
         f'hierarchy -check -top {TOP}',
         'proc',
         f'setattr -mod -set keep_hierarchy 1 {unit_modules}',
