@@ -809,11 +809,17 @@ minutes of processor time) gives:
      - 6e57e61
      - 282,351
      - 300,000
-     - PSFP_NET_WNS
-     - PSFP_WNS
-     - PSFP_TNS
-     - PSFP_HOLD
+     - 1,297
+     - not reached
+     - 0 (netlist)
+     - 58 (netlist)
      - ``u_sid`` 211,533, ``u_gate`` 29,294, ``u_meter`` 25,635
+
+The buffered report had not come out when this was written, so the figures
+of 6e57e61 are those of the netlist. Its worst path is still ``pol_req_i`` to
+``pol_hold_o`` (7 cells), an input to output path, and the worst path into
+a flop runs from ``reg_req_i`` into the octet limits of ``u_gate`` (1,662,
+14 cells).
 
 In the new ``u_sid`` 64,651 cells are flops, 83,853 are ``AO22x1`` (the
 entry loads and part of the compare) and 27,260 are buffers that ABC puts on
@@ -832,8 +838,15 @@ Kogge-Stone adder per field, and keeps four row-wide registers (RAM data,
 sum and the two rows written last) with a five-way select in front of the
 adders for the forwarding. So most of these cells are adders over 64 bits
 whose increments are at most 20 bits wide, and the forwarding registers.
-Management was not synthesized again this round, and it stays at 262,234
-cells, 62,234 over its budget.
+
+Each RAM wrapper now adds an increment to its counter with a ripple-carry
+adder over the 20 increment bits and an incrementer in four blocks of 11
+bits above them, and the octet sums of the two sides of each port in
+``bj_mgmt_stats`` use ripple-carry adders as well. The merge's accumulator
+adders were left as they were. ``tb_mgmt`` passes at seed 1 on this RTL
+(commit 2220329). Management was not synthesized again this round, because
+no synthesis slot came free, so it has no new figure and stays listed at
+262,234 cells, 62,234 over its budget.
 
 
 Hierarchical timing
@@ -867,9 +880,12 @@ switch, which takes longer than two minutes (``make elab`` alone took six
 minutes of wall time on a loaded machine), so it is a make target and not a
 step of CI.
 
-The first run of ``make boundary`` (commit 06231a5) had not finished when
-this was written. It was in Yosys's memory passes after 45 minutes on a
-machine with a load average near 40, so there are no findings yet. What the
+The first run of ``make boundary`` (commit 06231a5) took 55 minutes of wall
+time on a machine with a load average near 40 and failed with "units not
+instantiated in the top", because ``read_slang`` flattens the design unless
+it is given ``--keep-hierarchy``. The script now passes that option, but
+the second run could not be made this round, so there are no findings from
+the check yet. What the
 unit reports already show is that the rule does not hold today. ``bj_commit``
 (``ct_idle_i`` to ``enq_req_o``), ``bj_fwd_pipeline`` (``tbl_req_i`` to
 ``tbl_ready_o``) and ``bj_psfp`` (``pol_req_i`` to ``pol_hold_o``) have
@@ -916,11 +932,11 @@ that was synthesized. A positive WNS means a TNS of 0.
      - 0
      - 67
    * - ``bj_psfp``
-     - PSFP_COMMIT
-     - PSFP_CELLS
-     - PSFP_WNS
-     - PSFP_TNS
-     - PSFP_HOLD
+     - 6e57e61
+     - 282,351
+     - 1,297 (netlist)
+     - 0 (netlist)
+     - 58 (netlist)
    * - ``bj_mgmt``
      - 94a6298
      - 262,234
