@@ -211,16 +211,16 @@ module bj_mgmt_stats
       tx_sum = '0;
       class_sum = '0;
       for (int side = 0; side < NUM_SIDES; side++) begin
-        bj_rx_stat_t rx;
-        bj_tx_stat_t tx;
-        rx = rx_q[NUM_SIDES*p+side];
-        tx = tx_q[NUM_SIDES*p+side];
-        rx_sum = octet_add(rx_sum, rx.len & {LEN_W{rx.frame}});
-        tx_sum = octet_add(tx_sum, tx.len & {LEN_W{tx.frame}});
+        logic [LEN_W-1:0] rx_len;
+        logic [LEN_W-1:0] tx_len;
+        rx_len = rx_q[NUM_SIDES*p+side].len & {LEN_W{rx_q[NUM_SIDES*p+side].frame}};
+        tx_len = tx_q[NUM_SIDES*p+side].len & {LEN_W{tx_q[NUM_SIDES*p+side].frame}};
+        rx_sum = octet_add(rx_sum, rx_len);
+        tx_sum = octet_add(tx_sum, tx_len);
         for (int c = 0; c < NUM_CLASSES; c++) begin
           logic in_class;
-          in_class = tx.frame && tx.tclass == CLASS_W'(c);
-          class_sum[c] = octet_add(class_sum[c], tx.len & {LEN_W{in_class}});
+          in_class = tx_q[NUM_SIDES*p+side].tclass == CLASS_W'(c);
+          class_sum[c] = octet_add(class_sum[c], tx_len & {LEN_W{in_class}});
         end
       end
     end
