@@ -810,16 +810,15 @@ minutes of processor time) gives:
      - 282,351
      - 300,000
      - 1,297
-     - not reached
-     - 0 (netlist)
-     - 58 (netlist)
+     - 1,296
+     - 0
+     - 67 (58 on the netlist)
      - ``u_sid`` 211,533, ``u_gate`` 29,294, ``u_meter`` 25,635
 
-The buffered report had not come out when this was written, so the figures
-of 6e57e61 are those of the netlist. Its worst path is still ``pol_req_i`` to
-``pol_hold_o`` (7 cells), an input to output path, and the worst path into
-a flop runs from ``reg_req_i`` into the octet limits of ``u_gate`` (1,662,
-14 cells).
+The unit meets timing, with 294,196 cells after buffering. On the netlist
+its worst path is still ``pol_req_i`` to ``pol_hold_o`` (7 cells), an input
+to output path, and the worst path into a flop runs from ``reg_req_i`` into
+the octet limits of ``u_gate`` (1,662, 14 cells).
 
 In the new ``u_sid`` 64,651 cells are flops, 83,853 are ``AO22x1`` (the
 entry loads and part of the compare) and 27,260 are buffers that ABC puts on
@@ -934,9 +933,9 @@ that was synthesized. A positive WNS means a TNS of 0.
    * - ``bj_psfp``
      - 6e57e61
      - 282,351
-     - 1,297 (netlist)
-     - 0 (netlist)
-     - 58 (netlist)
+     - 1,296
+     - 0
+     - 67
    * - ``bj_mgmt``
      - 94a6298
      - 262,234
