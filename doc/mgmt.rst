@@ -238,8 +238,9 @@ The pipeline adds an increment to its 64-bit counter with a ripple-carry
 adder over the 20 increment bits and an incrementer above them, in four
 blocks of 11 bits whose carries skip a block that is all ones. A prefix
 adder over all 64 bits of every field was most of the cells of a counter
-group, and the ripple leaves well over half the cycle free. The octet sums
-of the two sides of a port are ripple-carry adders for the same reason.
+group. We expect the ripple to take about a third of the cycle, but
+management has not been synthesized with it yet. The octet sums of the two
+sides of a port are ripple-carry adders for the same reason.
 
 The filter and gate groups get at most one filtering outcome per cycle, which
 goes straight into the pipeline. A read of these groups waits for a cycle

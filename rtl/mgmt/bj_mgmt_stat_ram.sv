@@ -176,8 +176,8 @@ module bj_mgmt_stat_ram
 
   // Counter add. The increment bits take a ripple-carry adder and the upper
   // bits an incrementer in blocks of CarryBlock, because a prefix adder over
-  // all 64 bits of every field was most of the group's cells, and the ripple
-  // takes about a third of the cycle.
+  // all 64 bits of every field was most of the group's cells. We expect the
+  // ripple to take about a third of the cycle.
   localparam int CarryBlock = 11;
 
   if ((STAT_W - STAT_INC_W) % CarryBlock != 0) begin : g_block_check
