@@ -46,6 +46,21 @@ schedule time of the next cycle, and loads the new entry at the clock edge.
 The entry is therefore on the outputs in the first cycle whose time is at or
 after its start, with no extra register stage to compensate.
 
+The walkers and the next-change calculators keep their times modulo 2^35 ns
+(``SLOT_W``, about 34 s) and compare them through the sign of a 35-bit
+difference. Every event a walker arms lies within one interval, one cycle
+time or one extension ahead of it (each under 2^32 ns), so the sign is
+exact. Only the change time can be further out, since a base time can lie
+anywhere in the future. The list keeps it in 64 bits and shows it to its
+walkers only once it is less than 2^33 ns ahead (``NEAR_W``). Until then the
+walkers run as if no change were pending. When the change time comes within
+that range, the list wakes its walkers with the same reschedule that a new
+change time gives, and they arm it then. For example, a change time
+2^35 + 40,000 ns ahead has the same low 35 bits as a time 40,000 ns ahead,
+so a walker that saw it would swap there. It stays hidden for about 26 s, and
+a step of the counter that brings it closer shows it at once, because the
+step loads the list's new change time.
+
 Lists and banks
 ---------------
 
@@ -75,8 +90,11 @@ granted. After reset each group clears its 1,024 rows before the engine
 reports ``init_done``.
 
 A port row is 306 bits: interval, gate states and operation, then eight
-32-bit close offsets and a never mask (``bj_port_row_t``). The advance walker
-keeps only the first 42 bits (``bj_port_entry_t``). A stream gate row is 37
+32-bit close offsets and a never mask (``bj_port_row_t``). The close offsets
+stay in the RAM. The main walker keeps only the first 42 bits
+(``bj_port_entry_t``), the advance walker only the operation and the interval
+(``bj_advance_row_t``, 34 bits), and the time-to-close unit takes the offsets
+of the next entry from the same read as the main walker. A stream gate row is 37
 bits. The readers of a bank are served in fixed priority: main walker,
 advance walker, swap entry read, close offset pass, copy-back, then table
 reads. Table writes, the pass and the copy-back never overlap, because the
@@ -184,10 +202,11 @@ changes of its list exactly:
    * - Slot
      - Contents
    * - Running entry
-     - Index, interval, bank and entry 0 of the running bank
+     - Index, interval, bank and entry 0 of the running bank (gate states,
+       operation and interval)
    * - Next slot
-     - Start time and row of the following entry of the running cycle,
-       with a comparator
+     - Start time (35 bits) and entry of the following entry of the running
+       cycle, with a comparator
    * - Cycle slot
      - Time of the next cycle start with a comparator, and whether it loads
        entry 0 of the running bank (end of its own cycle) or the pending
@@ -265,7 +284,15 @@ never closed gets its never bit.
 
 ``bj_gate_ttc`` counts the time to close of each class down by the
 increment every cycle. When an entry starts it loads the entry's close
-offset less how far the clock is past the entry start. While a change is
+offset less how far the clock is past the entry start. It takes the offsets
+of the next entry from the RAM in the cycle the main walker fetches that
+entry. The walker has it about 22 cycles after the change before it, so with
+32-cycle entries the offsets are in place about 10 cycles early and the new
+figure shows in the first cycle of the entry. It also
+keeps the offsets of entry 0 of the running list, which it takes from the
+pending list's entry 0 at each swap, for the starts of the running list's
+own cycles. A restart after a step loads those as well, because it restarts
+the running list. While a change is
 pending it also keeps the time to the change time plus the new list's close
 offset at entry 0, refreshed every cycle from a 64-bit subtract, and shows
 the smaller figure. Both figures are relative to the counter, so an armed
@@ -350,3 +377,8 @@ Known limits
   start is not affected, since it has its own slot.
 * A step of the counter that takes the 48-bit seconds across their
   roll-over while lists run leaves the linear time inconsistent.
+* The wake-up of a change time that comes within 2^33 ns of the schedule
+  time as time passes is not reached in simulation, because it takes 2^33 ns
+  (2.7 billion cycles). The testbenches reach far change times only through
+  a step, which loads the new change time directly, and no testbench has a
+  change time further out than 2^33 ns yet.

@@ -1,5 +1,6 @@
 // Formal harness of one stream gate list (bj_gate_list) on its own next-change
-// calculator (bj_gate_calc) with BJ_FORMAL (4 entries).
+// calculator (bj_gate_calc) with BJ_FORMAL (4 entries). The walker and the
+// calculator keep their times modulo the slot width.
 //
 // Register and table accesses, the admin parameters, the change times from
 // the schedule calculator, steps, sets and the time itself are free, within
@@ -199,11 +200,11 @@ module bj_fv_gate_cycle
       if (u_list.u_main.slot_valid_q && u_list.u_main.slot_follow_q) begin
         assert (!u_list.u_main.slot_swap_q);
         if (u_list.resched_q == '0) begin
-          assert (u_list.u_main.slot_time_q + bj_lin_t'(u_list.u_main.slot_gap_q) == u_list.cct_q);
+          assert (u_list.u_main.slot_time_q + bj_slot_t'(u_list.u_main.slot_gap_q) == u_list.cct_slot);
         end
       end
       if (u_list.u_main.slot_valid_q && u_list.u_main.slot_swap_q && u_list.resched_q == '0) begin
-        assert (u_list.u_main.slot_time_q == u_list.cct_q);
+        assert (u_list.u_main.slot_time_q == u_list.cct_slot);
       end
       if (u_list.swap_valid_q) assert (u_list.resched_q == '0 && !u_list.swap_rd_q);
       assert (u_list.phase_q <= 3'd5);
@@ -222,12 +223,12 @@ module bj_fv_gate_cycle
         end else begin
           assert (u_calc.job_q.own_end == u_list.u_main.own_end_q);
         end
-        if (cct_current) assert (u_calc.job_q.cct == u_list.cct_q);
+        if (cct_current) assert (u_calc.job_q.cct == u_list.cct_slot);
         assert (u_calc.job_q.last == u_list.u_main.last);
       end
       if (u_calc.sum_valid_q && job_current) begin
         assert (u_calc.sum_own_end_q == u_list.u_main.u_gate_assert_cycle.cycle_end);
-        if (cct_current) assert (u_calc.sum_cct_q == u_list.cct_q);
+        if (cct_current) assert (u_calc.sum_cct_q == u_list.cct_slot);
         assert (u_calc.sum_last_q == u_list.u_main.last);
       end
       if (u_calc.cmp_valid_q) begin
@@ -236,7 +237,7 @@ module bj_fv_gate_cycle
           assert (u_calc.cmp_own_end_q == u_list.u_main.u_gate_assert_cycle.cycle_end);
           assert (u_calc.cmp_last_q == u_list.u_main.last);
         end
-        if (cct_current) assert (u_calc.cmp_cct_q == u_list.cct_q);
+        if (cct_current) assert (u_calc.cmp_cct_q == u_list.cct_slot);
       end
       if (u_calc.rsp_valid_q) begin
         if (!u_calc.rsp_q.cut) assert (u_calc.rsp_q.cycle_end == u_calc.rsp_q.own_end);
@@ -245,9 +246,9 @@ module bj_fv_gate_cycle
           assert (u_calc.rsp_q.own_end == u_list.u_main.u_gate_assert_cycle.cycle_end);
           if (u_calc.rsp_q.next) assert (!u_list.u_main.last);
         end
-        if (cct_current && u_calc.rsp_q.cut) assert (u_calc.rsp_q.cycle_end == u_list.cct_q);
+        if (cct_current && u_calc.rsp_q.cut) assert (u_calc.rsp_q.cycle_end == u_list.cct_slot);
         if (cct_current && u_calc.rsp_q.follow) begin
-          assert (u_calc.rsp_q.own_end + bj_lin_t'(u_calc.rsp_q.gap) == u_list.cct_q);
+          assert (u_calc.rsp_q.own_end + bj_slot_t'(u_calc.rsp_q.gap) == u_list.cct_slot);
         end
       end
     end

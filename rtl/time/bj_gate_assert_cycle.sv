@@ -14,13 +14,13 @@ module bj_gate_assert_cycle
 ) (
     input logic                       clk_i,
     input logic                       rst_ni,
-    input bj_lin_t                    ahead_i,
+    input bj_slot_t                    ahead_i,
     input logic                       stop_i,
     input logic                       fire_slot_i,
     input logic                       fire_next_i,
     input logic                       swap_now_i,
     input logic                       pend_i,
-    input bj_lin_t                    cct_i,
+    input bj_slot_t                    cct_i,
     input logic                       slot_bank_i,
     input logic                       bank_i,
     input logic                       running_i,
@@ -30,11 +30,11 @@ module bj_gate_assert_cycle
 );
 
   logic known_q;
-  bj_lin_t start_q;
+  bj_slot_t start_q;
   logic [31:0] cycle_q;
-  bj_lin_t cycle_end;
+  bj_slot_t cycle_end;
 
-  assign cycle_end = start_q + bj_lin_t'(cycle_q);
+  assign cycle_end = start_q + bj_slot_t'(cycle_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -53,8 +53,8 @@ module bj_gate_assert_cycle
   // Cycle starts
   always_comb begin
     if (rst_ni && fire_slot_i) begin
-      CycleStartOnBoundary: assert (swap_now_i ? pend_i && lin_ge(ahead_i, cct_i) :
-                                                 known_q && lin_ge(ahead_i, cycle_end));
+      CycleStartOnBoundary: assert (swap_now_i ? pend_i && slot_ge(ahead_i, cct_i) :
+                                                 known_q && slot_ge(ahead_i, cycle_end));
     end
   end
 

@@ -43,9 +43,9 @@ module bj_gate_calc
   logic [ClientW-1:0] sum_client_q;
   logic sum_pend_q;
   logic sum_last_q;
-  bj_lin_t sum_cct_q;
-  bj_lin_t sum_own_end_q;
-  bj_lin_t sum_entry_end_q;
+  bj_slot_t sum_cct_q;
+  bj_slot_t sum_own_end_q;
+  bj_slot_t sum_entry_end_q;
   logic [31:0] sum_ext_q;
 
   // Stage 3: comparisons
@@ -53,13 +53,13 @@ module bj_gate_calc
   logic [ClientW-1:0] cmp_client_q;
   logic cmp_pend_q;
   logic cmp_last_q;
-  bj_lin_t cmp_cct_q;
-  bj_lin_t cmp_own_end_q;
-  bj_lin_t cmp_entry_end_q;
-  bj_lin_t cmp_ext_end_q;
+  bj_slot_t cmp_cct_q;
+  bj_slot_t cmp_own_end_q;
+  bj_slot_t cmp_entry_end_q;
+  bj_slot_t cmp_ext_end_q;
   logic cmp_past_own_q;
   logic cmp_past_cct_q;
-  bj_lin_t cmp_gap_q;
+  bj_slot_t cmp_gap_q;
 
   // Answer
   logic rsp_valid_q;
@@ -84,7 +84,7 @@ module bj_gate_calc
 
   // A change right at the cycle end also counts as a cut, so that it loads
   // the new list there rather than wrapping the old one
-  assign cut = cmp_pend_q && (!lin_ge(cmp_cct_q, cmp_ext_end_q) || cmp_gap_q == '0);
+  assign cut = cmp_pend_q && (!slot_ge(cmp_cct_q, cmp_ext_end_q) || cmp_gap_q == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,8 +129,8 @@ module bj_gate_calc
         sum_last_q      <= job_q.last;
         sum_cct_q       <= job_q.cct;
         sum_ext_q       <= job_q.ext;
-        sum_entry_end_q <= job_q.start + bj_lin_t'(job_q.interval);
-        sum_own_end_q   <= job_q.new_cycle ? job_q.start + bj_lin_t'(job_q.cycle) : job_q.own_end;
+        sum_entry_end_q <= job_q.start + bj_slot_t'(job_q.interval);
+        sum_own_end_q   <= job_q.new_cycle ? job_q.start + bj_slot_t'(job_q.cycle) : job_q.own_end;
       end
 
       // Extension and where the entry ends against both cycle ends
@@ -142,9 +142,9 @@ module bj_gate_calc
         cmp_cct_q       <= sum_cct_q;
         cmp_own_end_q   <= sum_own_end_q;
         cmp_entry_end_q <= sum_entry_end_q;
-        cmp_ext_end_q   <= sum_own_end_q + bj_lin_t'(sum_ext_q);
-        cmp_past_own_q  <= lin_ge(sum_entry_end_q, sum_own_end_q);
-        cmp_past_cct_q  <= lin_ge(sum_entry_end_q, sum_cct_q);
+        cmp_ext_end_q   <= sum_own_end_q + bj_slot_t'(sum_ext_q);
+        cmp_past_own_q  <= slot_ge(sum_entry_end_q, sum_own_end_q);
+        cmp_past_cct_q  <= slot_ge(sum_entry_end_q, sum_cct_q);
         cmp_gap_q       <= sum_cct_q - sum_own_end_q;
       end
 
@@ -154,7 +154,7 @@ module bj_gate_calc
         rsp_client_q      <= cmp_client_q;
         rsp_q.own_end     <= cmp_own_end_q;
         rsp_q.cut         <= cut;
-        rsp_q.follow      <= cmp_pend_q && !cut && cmp_gap_q[LIN_W-1:INC_W] == '0;
+        rsp_q.follow      <= cmp_pend_q && !cut && cmp_gap_q[SLOT_W-1:INC_W] == '0;
         rsp_q.gap         <= cmp_gap_q[INC_W-1:0];
         rsp_q.cycle_end   <= cut ? cmp_cct_q : cmp_own_end_q;
         rsp_q.next_time   <= cmp_entry_end_q;

@@ -18,11 +18,11 @@ module bj_gate_hold
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
-    input  bj_lin_t                                ahead_i,
+    input  bj_slot_t                               ahead_i,
     input  logic                                   stop_i,
     input  logic                                   resched_i,
     input  logic                                   pend_i,
-    input  bj_lin_t                                cct_i,
+    input  bj_slot_t                               cct_i,
     input  logic                                   pend_bank_i,
     input  bj_port_entry_t                         swap_row_i,
     input  logic                                   swap_row_valid_i,
@@ -53,17 +53,21 @@ module bj_gate_hold
     output logic                                   hold_o
 );
 
-  localparam int EntryW = $bits(bj_port_entry_t);
+  localparam int EntryW = $bits(bj_advance_row_t);
 
   logic advance_bank;
   logic [IdxW-1:0] advance_idx;
   logic advance_fire;
+  logic advance_start;
+  logic advance_fetch;
   logic [EntryW-1:0] advance_load_row;
   logic advance_load_bank;
   logic [EntryW-1:0] advance_nxt_row;
   logic [INTERVAL_W+1:0] advance_late;
-  bj_port_entry_t advance_next;
-  bj_port_entry_t advance_ready;
+  bj_advance_row_t advance_next;
+  bj_advance_row_t advance_ready;
+  bj_advance_row_t advance_swap_row;
+  bj_advance_row_t [1:0] advance_rdata;
   logic [1:0][LenW:0] in_flight_q;
   logic [1:0][LenW:0] in_flight_d;
   logic advance_skip;
@@ -76,8 +80,13 @@ module bj_gate_hold
   logic advance_bank_d;
   logic main_bank_d;
 
-  assign advance_next = bj_port_entry_t'(advance_load_row);
-  assign advance_ready = bj_port_entry_t'(advance_nxt_row);
+  assign advance_next = bj_advance_row_t'(advance_load_row);
+  assign advance_ready = bj_advance_row_t'(advance_nxt_row);
+
+  // The advance walker keeps only the operation and the interval
+  assign advance_swap_row = '{op: swap_row_i.op, interval: swap_row_i.interval};
+  assign advance_rdata[0] = '{op: rdata_i[0].op, interval: rdata_i[0].interval};
+  assign advance_rdata[1] = '{op: rdata_i[1].op, interval: rdata_i[1].interval};
 
   bj_gate_walker #(
       .ENTRIES(ENTRIES),
@@ -91,7 +100,7 @@ module bj_gate_hold
       .pend_i          (pend_i),
       .cct_i           (cct_i),
       .pend_bank_i     (pend_bank_i),
-      .swap_row_i      (swap_row_i),
+      .swap_row_i      (advance_swap_row),
       .swap_row_valid_i(swap_row_valid_i),
       .len_i           (len_i),
       .cycle_i         (cycle_i),
@@ -100,7 +109,7 @@ module bj_gate_hold
       .rd_bank_o       (rd_bank_o),
       .rd_idx_o        (rd_idx_o),
       .rd_gnt_i        (rd_gnt_i),
-      .rdata_i         (rdata_i),
+      .rdata_i         (advance_rdata),
       .calc_req_o      (calc_req_o),
       .calc_urgent_o   (calc_urgent_o),
       .calc_job_o      (calc_job_o),
@@ -111,12 +120,14 @@ module bj_gate_hold
       .bank_o          (advance_bank),
       .cur_idx_o       (advance_idx),
       .fire_o          (advance_fire),
+      .fire_start_o    (advance_start),
       .fire_swap_o     (fire_swap_o),
       .skip_next_o     (advance_skip),
       .load_row_o      (advance_load_row),
       .load_bank_o     (advance_load_bank),
       .late_o          (advance_late),
-      .nxt_row_o       (advance_nxt_row)
+      .nxt_row_o       (advance_nxt_row),
+      .fetch_o         (advance_fetch)
   );
 
   // Entries raised and reached

@@ -22,7 +22,8 @@ module bj_gate_list
     localparam int LenW = IdxW + 1,
     localparam int RowW = PORT ? PORT_ROW_W : SGATE_ENTRY_W,
     localparam int EntryW = PORT ? PORT_ENTRY_W : SGATE_ENTRY_W,
-    localparam int StateW = PORT ? NUM_CLASSES : 2 + CLASS_W
+    localparam int StateW = PORT ? NUM_CLASSES : 2 + CLASS_W,
+    localparam int CloseW = $bits(bj_close_row_t)
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -112,7 +113,12 @@ module bj_gate_list
   logic [1:0][31:0] bank_cycle_q;
   logic [1:0][31:0] bank_ext_q;
   bj_lin_t cct_q;
-  bj_lin_t cct_advance_q;
+  bj_lin_t to_cct;
+  logic cct_near;
+  logic cct_near_q;
+  bj_slot_t ahead_slot;
+  bj_slot_t cct_slot;
+  bj_slot_t cct_advance_q;
   logic change_sel_q;
   logic config_err_q;
   logic [1:0] resched_q;
@@ -137,16 +143,19 @@ module bj_gate_list
   logic main_bank;
   logic [IdxW-1:0] main_idx;
   logic main_fire;
+  logic main_fire_start;
   logic main_fire_swap;
-  logic [RowW-1:0] main_load_row;
+  logic [EntryW-1:0] main_load_row;
   logic main_load_bank;
   logic main_skip;
   logic [INTERVAL_W+1:0] main_late;
-  logic [RowW-1:0] main_nxt_row;
+  logic [EntryW-1:0] main_nxt_row;
+  logic main_fetch;
+  logic [1:0][EntryW-1:0] walk_rdata;
   logic swap_rd_q;
   logic swap_data_q;
   logic swap_valid_q;
-  logic [RowW-1:0] swap_row_q;
+  logic [EntryW-1:0] swap_row_q;
   logic walker_stop;
   logic cct_load;
   logic pend_visible;
@@ -174,6 +183,13 @@ module bj_gate_list
   logic locked;
 
   assign locked = phase_q != PhaseIdle || copy_q || cancel_q;
+
+  // Walkers see the change time modulo the slot width, and only once it is
+  // less than 2^NEAR_W ns ahead of them
+  assign ahead_slot = ahead_i[SLOT_W-1:0];
+  assign cct_slot = cct_q[SLOT_W-1:0];
+  assign to_cct = cct_q - ahead_i;
+  assign cct_near = to_cct[LIN_W-1] || to_cct[LIN_W-2:NEAR_W] == '0;
   assign pend_visible = (phase_q == PhasePend || self_pend_q) && !cancel_q;
   assign pend_bank = self_pend_q ? oper_sel_q : !oper_sel_q;
   assign walker_stop = !enable_q || set_stop_i;
@@ -235,6 +251,7 @@ module bj_gate_list
       bank_cycle_q      <= '0;
       bank_ext_q        <= '0;
       cct_q             <= '0;
+      cct_near_q        <= 1'b0;
       cct_advance_q     <= '0;
       change_sel_q      <= 1'b0;
       config_err_q      <= 1'b0;
@@ -247,8 +264,14 @@ module bj_gate_list
       change_done_q <= 1'b0;
       config_err_evt_q <= 1'b0;
       resched_q <= {resched_q[0], 1'b0};
-      cct_advance_q <= cct_q -
-          (self_pend_q ? bj_lin_t'(oper_advance_q) : bj_lin_t'(pend_advance_q));
+      cct_advance_q <= cct_slot -
+          (self_pend_q ? bj_slot_t'(oper_advance_q) : bj_slot_t'(pend_advance_q));
+
+      // A change time that comes within reach of the walkers' slots wakes
+      // them as a new change time would. Right after a load the load's own
+      // reschedule does that.
+      cct_near_q <= cct_near;
+      if (cct_near && !cct_near_q && !resched_q[0] && pend_visible) resched_q[0] <= 1'b1;
 
       if (err_clear) config_err_q <= 1'b0;
 
@@ -364,7 +387,7 @@ module bj_gate_list
       swap_data_q <= rd_gnt[RdSwap];
       if (rd_gnt[RdSwap]) swap_rd_q <= 1'b0;
       if (swap_data_q) begin
-        swap_row_q   <= ram_rdata[pend_bank];
+        swap_row_q   <= ram_rdata[pend_bank][EntryW-1:0];
         swap_valid_q <= 1'b1;
       end
       if (resched_q[0]) begin
@@ -421,18 +444,22 @@ module bj_gate_list
       .init_done_o    (init_done)
   );
 
+  // Walkers read the entry only, not the close offsets above it
+  assign walk_rdata[0] = ram_rdata[0][EntryW-1:0];
+  assign walk_rdata[1] = ram_rdata[1][EntryW-1:0];
+
   // Main walker
   bj_gate_walker #(
       .ENTRIES(ENTRIES),
-      .WIDTH  (RowW)
+      .WIDTH  (EntryW)
   ) u_main (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .ahead_i         (ahead_i),
+      .ahead_i         (ahead_slot),
       .stop_i          (walker_stop),
       .resched_i       (resched_q[1]),
-      .pend_i          (pend_visible),
-      .cct_i           (cct_q),
+      .pend_i          (pend_visible && cct_near_q),
+      .cct_i           (cct_slot),
       .pend_bank_i     (pend_bank),
       .swap_row_i      (swap_row_q),
       .swap_row_valid_i(swap_valid_q),
@@ -443,7 +470,7 @@ module bj_gate_list
       .rd_bank_o       (rd_bank[RdMain]),
       .rd_idx_o        (rd_idx[RdMain]),
       .rd_gnt_i        (rd_gnt[RdMain]),
-      .rdata_i         (ram_rdata),
+      .rdata_i         (walk_rdata),
       .calc_req_o      (calc_req_o[0]),
       .calc_urgent_o   (calc_urgent_o[0]),
       .calc_job_o      (calc_job_o[0]),
@@ -454,12 +481,14 @@ module bj_gate_list
       .bank_o          (main_bank),
       .cur_idx_o       (main_idx),
       .fire_o          (main_fire),
+      .fire_start_o    (main_fire_start),
       .fire_swap_o     (main_fire_swap),
       .skip_next_o     (main_skip),
       .load_row_o      (main_load_row),
       .load_bank_o     (main_load_bank),
       .late_o          (main_late),
-      .nxt_row_o       (main_nxt_row)
+      .nxt_row_o       (main_nxt_row),
+      .fetch_o         (main_fetch)
   );
 
   // Gate state
@@ -491,26 +520,23 @@ module bj_gate_list
   assign init_done_o   = init_done;
 
   if (PORT) begin : g_port
-    localparam int EntryBits = $bits(bj_port_entry_t);
-
     bj_port_entry_t [1:0] advance_rdata;
 
-    // The advance walker needs only the entry, not the close offsets
-    assign advance_rdata[0] = bj_port_entry_t'(ram_rdata[0][EntryBits-1:0]);
-    assign advance_rdata[1] = bj_port_entry_t'(ram_rdata[1][EntryBits-1:0]);
+    assign advance_rdata[0] = bj_port_entry_t'(walk_rdata[0]);
+    assign advance_rdata[1] = bj_port_entry_t'(walk_rdata[1]);
 
     bj_gate_hold #(
         .ENTRIES(ENTRIES)
     ) u_hold (
         .clk_i           (clk_i),
         .rst_ni          (rst_ni),
-        .ahead_i         (ahead_i),
+        .ahead_i         (ahead_slot),
         .stop_i          (walker_stop),
         .resched_i       (resched_q[1]),
-        .pend_i          (pend_visible && !advance_swapped_q),
+        .pend_i          (pend_visible && cct_near_q && !advance_swapped_q),
         .cct_i           (cct_advance_q),
         .pend_bank_i     (pend_bank),
-        .swap_row_i      (bj_port_entry_t'(swap_row_q[EntryBits-1:0])),
+        .swap_row_i      (bj_port_entry_t'(swap_row_q)),
         .swap_row_valid_i(swap_valid_q),
         .len_i           (bank_len_q),
         .cycle_i         (bank_cycle_q),
@@ -531,8 +557,8 @@ module bj_gate_list
         .main_skip_i     (main_skip),
         .main_bank_i     (main_bank),
         .main_load_bank_i(main_load_bank),
-        .main_load_row_i (bj_port_entry_t'(main_load_row[EntryBits-1:0])),
-        .main_next_row_i (bj_port_entry_t'(main_nxt_row[EntryBits-1:0])),
+        .main_load_row_i (bj_port_entry_t'(main_load_row)),
+        .main_next_row_i (bj_port_entry_t'(main_nxt_row)),
         .running_o       (advance_running),
         .fire_swap_o     (advance_fire_swap),
         .hold_o          (hold_q)
@@ -561,9 +587,10 @@ module bj_gate_list
     );
     assign rd_bank[RdPass] = !oper_sel_q;
 
-    bj_port_row_t load_row;
+    bj_close_row_t fetch_row;
 
-    assign load_row = bj_port_row_t'(main_load_row);
+    // Offsets of the next entry, read with it from the main walker's bank
+    assign fetch_row = bj_close_row_t'(ram_rdata[main_bank][RowW-1-:CloseW]);
 
     bj_gate_ttc u_ttc (
         .clk_i       (clk_i),
@@ -573,9 +600,11 @@ module bj_gate_list
         .enable_i    (enable_q),
         .clear_i     (walker_stop),
         .fire_i      (main_fire),
+        .fire_start_i(main_fire_start),
+        .fire_new_i  (main_swap && !self_pend_q),
         .late_i      (main_late),
-        .load_never_i(load_row.never),
-        .load_close_i(load_row.close),
+        .fetch_i     (main_fetch),
+        .fetch_row_i (fetch_row),
         .swap_valid_i(pend_visible),
         .cct_i       (cct_q),
         .swap_never_i(first_never),

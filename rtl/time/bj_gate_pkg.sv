@@ -15,6 +15,15 @@ package bj_gate_pkg;
 
   typedef logic [LIN_W-1:0] bj_lin_t;
 
+  // Walkers and calculators keep times modulo 2^SLOT_W. Every event they
+  // compare lies within one interval, one cycle time or one extension of the
+  // schedule time, and a change time further out is kept from them until it
+  // comes within NEAR_W bits.
+  localparam int SLOT_W = 35;
+  localparam int NEAR_W = 33;
+
+  typedef logic [SLOT_W-1:0] bj_slot_t;
+
   // Port list rows: interval, then operation and gate states, then the
   // offsets to the next close of each class and a mask of classes that
   // never close
@@ -27,6 +36,18 @@ package bj_gate_pkg;
     logic [NUM_CLASSES-1:0] states;
     logic [INTERVAL_W-1:0]  interval;
   } bj_port_entry_t;
+
+  // Row of the advance walker, which needs no gate states
+  typedef struct packed {
+    bj_gate_op_e           op;
+    logic [INTERVAL_W-1:0] interval;
+  } bj_advance_row_t;
+
+  // Close offsets of a port entry, kept in the list RAM above the entry
+  typedef struct packed {
+    logic [NUM_CLASSES-1:0]                 never;
+    logic [NUM_CLASSES-1:0][INTERVAL_W-1:0] close;
+  } bj_close_row_t;
 
   typedef struct packed {
     logic [NUM_CLASSES-1:0]                 never;
@@ -111,9 +132,9 @@ package bj_gate_pkg;
   typedef struct packed {
     logic                  new_cycle;
     logic                  pend;
-    bj_lin_t               start;
-    bj_lin_t               own_end;
-    bj_lin_t               cct;
+    bj_slot_t              start;
+    bj_slot_t              own_end;
+    bj_slot_t              cct;
     logic [INTERVAL_W-1:0] interval;
     logic [31:0]           cycle;
     logic [31:0]           ext;
@@ -121,13 +142,13 @@ package bj_gate_pkg;
   } bj_calc_job_t;
 
   typedef struct packed {
-    bj_lin_t          own_end;
-    bj_lin_t          cycle_end;
+    bj_slot_t         own_end;
+    bj_slot_t         cycle_end;
     logic             cut;
     logic             follow;
     logic [INC_W-1:0] gap;
     logic             next;
-    bj_lin_t          next_time;
+    bj_slot_t         next_time;
   } bj_calc_rsp_t;
 
   // Gate states of a list before its first entry
@@ -140,6 +161,13 @@ package bj_gate_pkg;
     bj_lin_t diff;
     diff = a - b;
     return !diff[LIN_W-1];
+  endfunction
+
+  // The same modulo the slot width
+  function automatic logic slot_ge(input bj_slot_t a, input bj_slot_t b);
+    bj_slot_t diff;
+    diff = a - b;
+    return !diff[SLOT_W-1];
   endfunction
 
 endpackage

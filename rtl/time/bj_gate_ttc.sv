@@ -4,6 +4,9 @@
 
 // Each class counts down the time to its next close, loaded from the close
 // offset of every entry that starts and reduced by the increment each cycle.
+// The offsets stay in the list RAM. We take those of the next entry as the
+// walker fetches it, at least 32 cycles ahead, and keep those of entry 0 of
+// the running list for its cycle starts.
 // A pending swap gives a second figure, the time to the change plus the new
 // list's close offset at its entry 0, and the output takes the smaller one.
 // Both figures are relative to the counter, so a time step moves neither.
@@ -18,9 +21,11 @@ module bj_gate_ttc
     input  logic                                           enable_i,
     input  logic                                           clear_i,
     input  logic                                           fire_i,
+    input  logic                                           fire_start_i,
+    input  logic                                           fire_new_i,
     input  logic         [ INTERVAL_W+1:0]                 late_i,
-    input  logic         [NUM_CLASSES-1:0]                 load_never_i,
-    input  logic         [NUM_CLASSES-1:0][INTERVAL_W-1:0] load_close_i,
+    input  logic                                           fetch_i,
+    input  bj_close_row_t                                  fetch_row_i,
     input  logic                                           swap_valid_i,
     input  bj_lin_t                                        cct_i,
     input  logic         [NUM_CLASSES-1:0]                 swap_never_i,
@@ -55,6 +60,10 @@ module bj_gate_ttc
     return f.left[TTC_W-1:0];
   endfunction
 
+  bj_close_row_t next_q;
+  bj_close_row_t start_q;
+  bj_close_row_t swap_row;
+  bj_close_row_t load;
   bj_lin_t to_cct;
   logic [FigW-1:0] to_cct_q;
   figure_t [NUM_CLASSES-1:0] swap_q;
@@ -62,6 +71,20 @@ module bj_gate_ttc
   figure_t [NUM_CLASSES-1:0] run_d;
   logic [NUM_CLASSES-1:0][TTC_W-1:0] ttc_q;
   logic [NUM_CLASSES-1:0][TTC_W-1:0] ttc_d;
+
+  // Offsets of the entry that starts
+  assign swap_row = '{never: swap_never_i, close: swap_close_i};
+  assign load = !fire_start_i ? next_q : fire_new_i ? swap_row : start_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_q  <= '0;
+      start_q <= '0;
+    end else begin
+      if (fetch_i) next_q <= fetch_row_i;
+      if (fire_i && fire_start_i && fire_new_i) start_q <= swap_row;
+    end
+  end
 
   // Time from the next cycle to the change
   assign to_cct = cct_i - ahead_i;
@@ -88,8 +111,8 @@ module bj_gate_ttc
       if (clear_i) begin
         run_d[c] = '{never: 1'b1, left: '0};
       end else if (fire_i) begin
-        run_d[c].never = load_never_i[c];
-        run_d[c].left  = less(FigW'(load_close_i[c]), FigW'(late_i));
+        run_d[c].never = load.never[c];
+        run_d[c].left  = less(FigW'(load.close[c]), FigW'(late_i));
       end else begin
         run_d[c].never = run_q[c].never;
         run_d[c].left  = less(run_q[c].left, FigW'(inc_i));

@@ -14,18 +14,18 @@ module bj_gate_walker
   import bj_gate_pkg::*;
 #(
     parameter int ENTRIES = GCL_ENTRIES,
-    parameter int WIDTH = PORT_ROW_W,
+    parameter int WIDTH = PORT_ENTRY_W,
     localparam int IdxW = $clog2(ENTRIES),
     localparam int LenW = IdxW + 1,
     localparam int LateW = INTERVAL_W + 2
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
-    input  bj_lin_t                             ahead_i,
+    input  bj_slot_t                             ahead_i,
     input  logic                                stop_i,
     input  logic                                resched_i,
     input  logic                                pend_i,
-    input  bj_lin_t                             cct_i,
+    input  bj_slot_t                             cct_i,
     input  logic                                pend_bank_i,
     input  logic         [WIDTH-1:0]            swap_row_i,
     input  logic                                swap_row_valid_i,
@@ -47,12 +47,14 @@ module bj_gate_walker
     output logic                                bank_o,
     output logic         [ IdxW-1:0]            cur_idx_o,
     output logic                                fire_o,
+    output logic                                fire_start_o,
     output logic                                fire_swap_o,
     output logic                                skip_next_o,
     output logic         [WIDTH-1:0]            load_row_o,
     output logic                                load_bank_o,
     output logic         [LateW-1:0]            late_o,
-    output logic         [WIDTH-1:0]            nxt_row_o
+    output logic         [WIDTH-1:0]            nxt_row_o,
+    output logic                                fetch_o
 );
 
   // next_time_q is the start of the running entry in NextNone and the start
@@ -70,12 +72,12 @@ module bj_gate_walker
   logic bank_q;
   logic [IdxW-1:0] cur_idx_q;
   logic [INTERVAL_W-1:0] cur_interval_q;
-  bj_lin_t own_end_q;
+  bj_slot_t own_end_q;
   logic new_cycle_q;
 
   // Next slot
   next_state_e next_q;
-  bj_lin_t next_time_q;
+  bj_slot_t next_time_q;
   logic [WIDTH-1:0] next_row_q;
 
   // Cycle slot
@@ -83,7 +85,7 @@ module bj_gate_walker
   logic slot_swap_q;
   logic slot_follow_q;
   logic [INC_W-1:0] slot_gap_q;
-  bj_lin_t slot_time_q;
+  bj_slot_t slot_time_q;
   logic [WIDTH-1:0] row0_q;
 
   // Calculator
@@ -92,14 +94,14 @@ module bj_gate_walker
   logic job_busy_q;
   logic job_redo_q;
 
-  bj_lin_t next_diff;
-  bj_lin_t slot_diff;
+  bj_slot_t next_diff;
+  bj_slot_t slot_diff;
   logic fire_next;
   logic fire_slot;
   logic fire;
   logic follow_due;
   logic swap_now;
-  bj_lin_t slot_start;
+  bj_slot_t slot_start;
   logic [WIDTH-1:0] slot_row;
   logic slot_bank;
   logic last;
@@ -109,8 +111,8 @@ module bj_gate_walker
 
   assign next_diff = ahead_i - next_time_q;
   assign slot_diff = ahead_i - slot_time_q;
-  assign fire_next = next_q == NextValid && !next_diff[LIN_W-1] && !stop_i;
-  assign fire_slot = slot_valid_q && !slot_diff[LIN_W-1] && !stop_i &&
+  assign fire_next = next_q == NextValid && !next_diff[SLOT_W-1] && !stop_i;
+  assign fire_slot = slot_valid_q && !slot_diff[SLOT_W-1] && !stop_i &&
       (!slot_swap_q || (pend_i && swap_row_valid_i));
   assign fire = fire_next || fire_slot;
 
@@ -118,7 +120,7 @@ module bj_gate_walker
   // same clock as the wrap. It then replaces the wrap, since the old list's
   // new cycle would show for no clock at all.
   assign follow_due = slot_follow_q && pend_i && swap_row_valid_i &&
-      (slot_diff[LIN_W-1:INC_W] != '0 || slot_diff[INC_W-1:0] >= slot_gap_q);
+      (slot_diff[SLOT_W-1:INC_W] != '0 || slot_diff[INC_W-1:0] >= slot_gap_q);
   assign swap_now = slot_swap_q || follow_due;
   assign slot_start = follow_due ? cct_i : slot_time_q;
   assign slot_row = swap_now ? swap_row_i : row0_q;
@@ -132,9 +134,9 @@ module bj_gate_walker
 
   // How far past its start the change lands, which the time to close needs
   always_comb begin
-    bj_lin_t diff;
-    diff = fire_slot ? slot_diff - (follow_due ? bj_lin_t'(slot_gap_q) : '0) : next_diff;
-    late = diff[LIN_W-1:LateW] != '0 ? '1 : diff[LateW-1:0];
+    bj_slot_t diff;
+    diff = fire_slot ? slot_diff - (follow_due ? bj_slot_t'(slot_gap_q) : '0) : next_diff;
+    late = diff[SLOT_W-1:LateW] != '0 ? '1 : diff[LateW-1:0];
   end
 
   always_comb begin
@@ -269,12 +271,14 @@ module bj_gate_walker
   assign bank_o      = bank_q;
   assign cur_idx_o   = cur_idx_q;
   assign fire_o      = fire;
+  assign fire_start_o = fire_slot;
   assign fire_swap_o = fire_slot && swap_now;
   assign skip_next_o = fire_slot && fire_next;
   assign load_row_o  = fire_slot ? slot_row : next_row_q;
   assign load_bank_o = fire_slot ? slot_bank : bank_q;
   assign late_o      = late;
   assign nxt_row_o   = next_row_q;
+  assign fetch_o     = next_q == NextData;
 
   // Assertions
   `BJ_ASSERT(WalkerFirstFireSwaps, fire && !running_q |-> fire_slot && slot_swap_q)
