@@ -515,6 +515,51 @@ cells into the time to close of port list 0. After the two reworks we list
 the gate engine's area and Yosys time as misses. The walkers are the largest part, about 5,400 cells each, and hold
 the per-list slot times and comparators that the plan keeps in flops.
 
+Gate engine with narrow lists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The next rework keeps the close offsets in the list RAM and takes them into
+the time-to-close unit with the next entry, so the main walker holds 42-bit
+entries instead of 306-bit rows and the advance walker 34-bit rows. Walker
+and calculator times are 35 bits wide instead of 64 (``doc/time_gate.rst``).
+``make synth-unit UNIT=bj_time_gate`` was queued for a slot on this version
+(commit 387cdf3) but had not started after an hour on a machine with a load
+average above 40, so it was stopped and there is no ASAP7 figure for it. The
+miss against the 150,000-cell budget therefore stands at the last figure
+above.
+
+The table gives Yosys's own gate counts for the modules that changed, each
+read on its own with ``BJ_MACROS`` set, run through ``synth -flatten -run
+:fine``, ``techmap``, ``abc`` and ``opt_clean`` and counted with ``stat``, close
+to the method of the table of the previous rework. They compare the two versions and do not
+predict the flow's figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Gates each, before
+     - Gates each, after
+   * - ``bj_gate_walker``, port main walker (256 entries)
+     - 8
+     - 4,249
+     - 1,916
+   * - ``bj_gate_walker``, stream gate (32 entries, 37-bit rows)
+     - 64
+     - 2,880
+     - 1,878
+   * - ``bj_gate_calc`` (16 clients)
+     - 5
+     - 9,849
+     - 6,727
+
+The time-to-close units (about 144,000 cells in the last figure) and the
+close offset passes (about 90,000) are unchanged by this step, and they and
+the 72 list units hold most of what is left over the budget. The plan's next
+steps are the next-close times in place of the eight countdowns per port, and
+four calculators instead of five.
+
 Filtering, forwarding and management after the area rework
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

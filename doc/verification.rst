@@ -1436,6 +1436,18 @@ them but not ``CycleStartOnBoundary``. k-induction of depth 12 fails on the
 invariant of the slot that follows the cycle end within one increment. Until
 it decides, the rule is checked by simulation only.
 
+The harness was moved onto the narrow walker (35-bit slot times, the change
+time shown to the walker modulo that width) by comparing the walker's slots
+and the calculator stages with the list's ``cct_slot`` instead of its 64-bit
+change time. One PDR run (``abc pdr``, depth 12, from a scratch ``.sby`` with
+the same files as the harness) found an assertion violated in frame 6 after
+23 minutes on a machine with a load average above 40. The run was stopped by
+its 30-minute limit while it converted the trace, so the assertion and the
+cause (a fault of the walker or an invariant of the harness that the change
+time's near flag breaks) are not known. The harness therefore still has no
+job, and the bounded result of the previous paragraph applies to the 64-bit
+walker only.
+
 The first bounded run found a race between a step and a swap in
 ``bj_gate_list``, and reading the code for it showed a second one. In the
 cycle after a new change time was loaded, the walkers were still armed with
