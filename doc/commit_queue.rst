@@ -84,16 +84,6 @@ because a discard from the frame register waits in the cycle an answer is
 due. The outcome is registered, so ``retire_o`` and ``stat_o`` pulse one
 cycle after the discard push or the answer.
 
-The retire pulse returns the receive context's credit, but the pending count
-that cut-through looks at keeps a stored frame with accepted copies until the
-queue manager has linked its last copy. Otherwise a cut-through frame of the
-same context, decided while those copies still wait in the linker, could
-reach an idle egress ahead of them. The queue manager pulses ``link_done_o``
-(``link_done_i`` here) one cycle after it links the last copy of a stored
-frame. It takes the next stored frame only while that last copy links, so at
-most one frame is linking, and commit keeps its stream in one register
-(``linking_stream_q``) from the answer until the pulse.
-
 .. list-table::
    :header-rows: 1
 
@@ -102,9 +92,8 @@ most one frame is linking, and commit keeps its stream in one register
    * - ``retire_o[s]``
      - one pulse per frame of stream s enqueued or discarded
    * - ``pending_o[s]``
-     - results received for stream s less frames settled. A frame settles
-       with its retire pulse, except a stored frame with accepted copies,
-       which settles one cycle after ``link_done_i``
+     - results received for stream s less frames retired, lowered in the same
+       cycle as the retire pulse
    * - ``stat_o``
      - ``valid``, ``enqueued`` and the drop cause of that outcome
 

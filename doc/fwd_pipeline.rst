@@ -11,21 +11,16 @@ the interface specification.
 Arbitration
 -----------
 
-The arbiter (``bj_fwd_arbiter``) has two round-robin groups. The first
-holds the express contexts of the eight network ports, and the second the
-eight preemptable contexts and both contexts of the management port, whose
-frames never cut through. When any first-group context waits, the first
-group wins, except that while a second-group header waits we count the
-express grants made past it, and after ``EXPRESS_RUN`` (8) of them the next
-grant goes to the second group and the count starts again. A network express
-header then waits at most 8 cycles, which the ``fwd_arbiter`` proof shows.
-A second-group header waits up to 90 cycles when every context holds a header
-in every cycle, and its bound is not proved yet (see ``doc/verification.rst``). Eight cycles is what the express headers of
-all network ports arriving together need anyway, and the proof shows that the
-owed grant never lengthens that wait. With the management port's express context in
-the first group and a run of two, the express bound was 13 cycles, which the
-cut-through path can't afford (see "Latency" under "Cut-through" in the
-interface specification).
+The arbiter (``bj_fwd_arbiter``) has two round-robin arbiters of nine
+contexts each, one for the express contexts (even streams) and one for the
+preemptable ones. When any express context waits, the express group wins,
+except that while a preemptable header waits we count the express grants
+made past it, and after ``EXPRESS_RUN`` (2) of them the next grant goes to
+the preemptable group and the count starts again. An express header then
+waits at most 13 cycles and a preemptable one at most 27, which the
+``fwd_arbiter`` proof shows. A run of one, which alternated the groups, let
+an express header wait 17 cycles, and the cut-through path is short of
+cycles (see "Latency" under "Cut-through" in the interface specification).
 
 The grant is registered, so ``hdr_ready_o`` never depends on ``hdr_valid_i``
 in the same cycle. In cycle t we pick the winner among the contexts that have

@@ -157,13 +157,11 @@ frame is not counted.
 ``tready`` is low only before ``INIT_DONE`` and for short waits: a cell write
 waiting for its bank (at most 49 cycles, which holds ``tready`` low for at
 most 50), a pre-allocated cell (at most 27 cycles while the buffer is not
-dry for the context) and a place in the context's header FIFO. The
-express header of a network port waits at most 8 cycles for the forwarding
-pipeline, and a 4-deep header FIFO can't fill in that time with frames of 64
-octets or more, so an express context never waits for a header place. A
-preemptable or management header can wait 90 cycles when every other context
-sends headers back to back, which is long enough for four headers of short
-frames at 25 Gb/s, so those contexts can then wait for a header place. The 27-cycle bound holds while every
+dry for the context) and a place in the context's header FIFO. An express
+header waits at most 13 cycles for the forwarding pipeline and a preemptable
+one at most 27, and a 4-deep header FIFO can't fill in that time with frames
+of 64 octets or more,
+so no context waits for a header place. The 27-cycle bound holds while every
 reserve fits in the buffer, that is while 9 x (``ADM_RESERVE_EXP`` +
 ``ADM_RESERVE_PRE``) + 64 is at most 16,384. A MAC that keeps receiving while
 ``tready`` is low must buffer 50 cycles of its line rate, and a receive FIFO
@@ -1278,21 +1276,17 @@ the usual way, and no condition is looked at again later.
 
 The result of an express header reaches commit ``FWD_LAT`` (8) cycles after
 the header's handshake with forwarding. An express header leaves its FIFO
-one cycle after the second beat and waits at most 8 cycles for forwarding,
-and a VLAN table write also skips one header grant. So the decision comes 11
-to 18 cycles after the second beat's handshake when no table command
-intervenes. A frame cut through keeps its
+one cycle after the second beat at the earliest and waits at most 13 cycles
+for forwarding (10 while no preemptable header waits), and a VLAN table
+write also skips one header grant. So the decision comes 10 to 23 cycles
+after the second beat's handshake when no table command intervenes. A frame cut through keeps its
 context's pending count up until its end record has retired it, so a frame
 right behind it on the same context is stored when its own decision comes
-first. A stored frame counts as pending until the queue manager has linked
-its last accepted copy, and a stored frame that is discarded or refused
-everywhere until its outcome. A frame of 9 copies that finds the linker free
-therefore leaves the count at the earliest 26 cycles after its last beat's
-handshake: 3 to the last cell's grant, 1 for the end record, 1 for the
-context FIFO, 8 of policing, 1 for the verdict FIFO, 1 to the frame register,
-1 to the enqueue handshake, 9 to link the copies, 1 for the queue manager's
-link pulse and 1 for the count register. The receive context's own credit
-still returns at the queue manager's answer.
+first. The pending count of a stored frame drops at the earliest 17 cycles
+after its last beat's handshake: 3 to the last cell's grant, 1 for the end
+record, 1 for the context FIFO, 8 of policing, 1 for the verdict FIFO, 1 to
+the frame register, 1 to the queue manager's answer and 1 for the count
+register.
 
 PSFP polices a cut-through frame at its end record like any other frame, and
 its counters count the frame by that verdict. The verdict does not stop the
@@ -1312,8 +1306,8 @@ The ring keeps 64 beats, and the 16 beats of margin cover the beats that
 arrive between the decision and the start of the replay. A record that
 already shows the context's next frame means the frame has ended, and it
 cuts through as before. At line rate a decision is never late. At 25 Gb/s
-the decision comes at most 18 cycles after the second beat's handshake,
-when the frame has about 13 beats. A test can make a
+the decision comes at most 23 cycles after the second beat's handshake,
+when the frame has about 16 beats. A test can make a
 decision late only by delivering beats faster than the line rate while the
 header is held back. For example, the receive MAC can send a burst of
 short frames on the express context followed by a long frame, all at one
@@ -1330,12 +1324,8 @@ seen in the registered idle bit one cycle after that.
 
 The pending count of the context is also what keeps a cut-through frame
 behind every earlier frame of its context (see "Ordering"). An earlier frame
-is either still in commit or in the queue manager's linker, which fails the
-pending condition, or in a queue or staged at the egress, which fails the
-idle condition. For example, a class 6 broadcast A from the express context
-of port 0 waits in the linker behind the copies of an earlier frame, and a
-class 6 unicast B of the same context to an idle port is decided meanwhile.
-A still counts, so B is stored and leaves after A at that port.
+is either still in commit, which fails the pending condition, or in a queue
+or staged at the egress, which fails the idle condition.
 
 Enqueue and claims
 ~~~~~~~~~~~~~~~~~~
@@ -1547,37 +1537,19 @@ which at the ingress line rate comes this much later than the first:
    * - 1 Gb/s
      - 41 cycles
 
-The worst case is 1 Gb/s in to 1 Gb/s out, where the lead of the transmit
-side is one beat and the path alone sets the latency. Its load is defined as
-follows, and a test of the worst case must drive all of it around the
-frame's header:
-
-* the express headers of all eight network ports reach the header arbiter in
-  the same cycle, and this frame's header is served last of them,
-* a header of the second group (a preemptable context or the management
-  port) waits at the arbiter and is owed a grant,
-* a preemptable multicast or broadcast frame is being linked by the queue
-  manager when the frame is decided.
-
-A header reaches the arbiter one cycle after its second beat is accepted. The
-arbiter serves the express contexts of the network ports first, and a
-second-group header that waits is owed one grant after every eight express
-grants. A network express header waits at most 8 cycles, counted from the
-first cycle of ``hdr_valid`` to the cycle before ``hdr_ready``, which the
-``fwd_arbiter`` proof shows. A second-group header waits up to 90 cycles
-when every context holds a header in every cycle. A
-VLAN table write skips one header grant, and the worst case assumes none.
-The forwarding result reaches commit ``FWD_LAT`` (8) cycles after the
-handshake, commit decides and enqueues in the next cycle, and the copy is at
-the head of its queue, with its port claimed, one cycle after that. The
-linker waits while a cut-through frame is written into the head caches, so a
-broadcast being linked adds nothing. The transmit side pops the head into its
-staged entry, selects it in the next cycle and offers the first beat 4 cycles
-after selection.
-
-The table gives the cycle of each step, counted from the first beat's
-handshake at 1 Gb/s, for a header that finds the arbiter free and for the
-worst case.
+From the second beat, the header takes one cycle into its FIFO, waits for
+the header arbiter and takes the forwarding latency of 8 cycles to its
+result. Commit decides one cycle later and enqueues in the same cycle, and
+the copy is at the head of its queue, and the port claimed, one cycle after
+that. The transmit side then waits for its lead (see "Claim and start"
+below) and offers the first beat 4 cycles after selection. At 1 to 1 Gb/s
+the lead is one beat, so the budget is set by the path alone. The table
+gives the cycle of each step for a header that finds the arbiter free and
+for the worst case, in which every express and every preemptable header
+arrives at once and this one is served last. While a preemptable header
+waits, the header arbiter gives the preemptable group one grant after every
+two express grants, so the header waits for eight express and four
+preemptable grants (13 cycles).
 
 .. list-table::
    :header-rows: 1
@@ -1585,42 +1557,46 @@ worst case.
    * - Step
      - Arbiter free
      - Worst case
-   * - Second beat accepted at the ingress
+   * - Second beat at the ingress
      - 41
      - 41
-   * - Header valid at the arbiter
+   * - Header in its FIFO
      - 42
      - 42
    * - Header handshake
-     - 43
-     - 50
-   * - Forwarding result at commit
-     - 51
-     - 58
-   * - Decision, enqueue and head-cache write
-     - 52
-     - 59
-   * - Copy at the head of its queue, claim
-     - 53
-     - 60
-   * - Pop into the staged entry
-     - 54
-     - 61
-   * - Selection
+     - 42
      - 55
-     - 62
-   * - First beat offered, 4 cycles through the editor
-     - 59
+   * - Forwarding result at commit
+     - 50
+     - 63
+   * - Decision, enqueue handshake and head-cache write
+     - 51
+     - 64
+   * - Copy at the head of its queue, claim
+     - 52
+     - 65
+   * - Pop into the staged entry
+     - 53
      - 66
+   * - Selection
+     - 54
+     - 67
+   * - First beat offered, 4 cycles through the editor
+     - 58
+     - 71
 
-A cut-through entry is selected in the cycle after its pop, because its
-length-aware check always counts 9,216 octets and runs in a lane of its own
-that never goes stale. The worst case is 2 cycles over the target. It meets
-the target only once the decision writes the copy into its egress side's
-staged entry directly, which takes out the head-cache write and the pop and
-gives a first beat at cycle 64 at most. That write is not built yet (see the
-README's known issues). The table counts nominal steps, and a test measures
-the cycles actually taken.
+A cut-through entry is selected in the cycle after it is popped, because
+its length-aware check always counts 9,216 octets and runs in a lane of its
+own that never goes stale (a stored entry waits 3 cycles for its own
+length). The table counts nominal steps only, and the top-level tests have
+measured up to 4 cycles more than the nominal figure. The worst case is 7
+cycles over the target of 64, and the target is met only while the header
+waits at most 6 cycles in the arbiter. The arbiter can't close that gap on
+its own. It takes one header a cycle, so when the express headers of all
+eight network ports arrive together the last of them is taken at least 7
+cycles after the first in any order, and its first beat comes at cycle 65
+at best. The target holds in that case only with a shorter path from the
+handshake to the first beat.
 
 Changing CT_ENABLE
 ~~~~~~~~~~~~~~~~~~

@@ -1415,13 +1415,11 @@ when CI stopped them two hours later.
        budget is spent (planted fault M81).
    * - ``fwd_arbiter``
      - ``bj_fwd_arbiter``, all 18 receive contexts
-     - With headers held until taken, no header of a network express
-       context waits more than 8 cycles for ``hdr_ready``, and none of the
-       second group (preemptable and management contexts) more than 90. The
-       harness counts the wait of one context per group, chosen freely in
-       the reset cycle and then held. The job proves the express bound by
-       PDR in under a minute. The second bound is asserted only with
-       ``BJ_FV_SECOND`` and is not decided (see below).
+     - With headers held until taken, no header of an express context waits
+       more than 13 cycles for ``hdr_ready``, and none of a preemptable
+       context more than 27. The harness counts the wait of one
+       context per group, chosen freely at reset and then held.
+       k-induction proves it in about 12 s.
    * - ``free_list``
      - ``bj_bm_free_list`` with ``BJ_FORMAL`` (4 rows a bank, 32 cells)
      - A row handed out is never owned already, the free count equals the
@@ -1739,19 +1737,11 @@ each failed there.
        invariants of the queue and of the refills in flight. The job itself,
        with a base case of 3 steps, reports it only as a failed induction.
 
-With ``BJ_FV_TIGHT_EXPRESS`` the ``fwd_arbiter`` express bound is 7, and the
-run fails with a counterexample. ``BJ_FV_TIGHT_SECOND`` lowers the
-second-group bound to 89. A simulation with every context holding a header
-in every cycle reaches 90 cycles for the management port's preemptable
-context, so 90 is the least bound that can hold. PDR on the second bound
-reached frame 71 in about 500 s of solver time before its 20-minute limit,
-so the second bound is neither proved nor refuted. It is therefore left out
-of the job and asserted only with ``BJ_FV_SECOND``, and it is checked in
-simulation by ``bj_fwd_assert_arbiter``. The harness used to take the tracked contexts into flops with an
-asynchronous load at reset, which the proof flow modelled so that the
-second counter never saw a long wait, and every bound on it passed. The
-picks are now plain flops loaded in the reset cycle, and a bounded run with
-the second bound at 20 fails as it must.
+The ``fwd_arbiter`` bounds are exact. With ``BJ_FV_TIGHT_EXPRESS`` the
+express bound is 12 and with ``BJ_FV_TIGHT_PREEMPT`` the preemptable bound
+is 26, and each run fails with a counterexample. The arbiter that alternated
+the groups after every express grant had bounds of 17 and 18 counted the
+same way.
 
 The older rules are concurrent assertions in the units themselves
 (``ReadCountNotPastFanout``, ``FreeListCountExact``, ``SelNoPreStartUnderHold``,

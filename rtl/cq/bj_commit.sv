@@ -33,7 +33,7 @@ module bj_commit
     input  bj_end_t         [NUM_STREAMS-1:0]                   end_i,
     // One pulse per frame enqueued or discarded, to its receive context
     output logic            [NUM_STREAMS-1:0]                   retire_o,
-    // Frames with a result that are not yet discarded or linked
+    // Frames with a result that are not yet enqueued or discarded
     output logic            [NUM_STREAMS-1:0][COMMIT_CNT_W-1:0] pending_o,
     // Enqueue; the accept mask comes exactly one cycle after the handshake
     output logic                                                enq_valid_o,
@@ -41,7 +41,6 @@ module bj_commit
     output bj_enq_req_t                                         enq_req_o,
     input  logic                                                enq_rsp_valid_i,
     input  logic            [  NUM_PORTS-1:0]                   enq_rsp_accept_i,
-    input  logic                                                link_done_i,
     // Discards to the buffer manager
     output logic                                                disc_valid_o,
     input  logic                                                disc_ready_i,
@@ -111,8 +110,6 @@ module bj_commit
   logic [NUM_STREAMS-1:0] ready;
   logic [NUM_STREAMS-1:0] take;
   logic [NUM_STREAMS-1:0] retire;
-  logic [NUM_STREAMS-1:0] settle;
-  logic [NUM_STREAMS-1:0] linked;
 
   // Frame choice, defined below
   logic [NUM_STREAMS-1:0] grant;
@@ -141,8 +138,7 @@ module bj_commit
       .frame_load_i(police_pop),
       .frame_slot_i(police_slot),
       .frame_res_o (frame_res),
-      .settle_i   (settle),
-      .linked_i   (linked),
+      .retire_i   (retire),
       .pending_o  (pending_o)
   );
 
@@ -542,35 +538,6 @@ module bj_commit
     assign retire[s] = retire_any && outcome_stream == bj_stream_t'(s);
   end
 
-  // A stored frame with accepted copies stays pending until the queue manager
-  // has linked its last copy, so that a cut-through frame of its context
-  // can't pass it in the linker. The linker takes a stored frame only while
-  // the last copy of the one before links, so one register is enough.
-  logic linking_q;
-  bj_stream_t linking_stream_q;
-  logic link_start;
-
-  assign link_start = answer && !refused && !answer_cut_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      linking_q <= 1'b0;
-    end else if (link_start) begin
-      linking_q <= 1'b1;
-    end else if (link_done_i) begin
-      linking_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (link_start) linking_stream_q <= answer_stream_q;
-  end
-
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_settle
-    assign settle[s] = retire[s] && !link_start;
-    assign linked[s] = link_done_i && linking_stream_q == bj_stream_t'(s);
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       retire_q <= '0;
@@ -593,8 +560,6 @@ module bj_commit
   `BJ_ASSERT(CutNotWithHeldEnqueue, cut |-> !normal_hold_q)
   `BJ_ASSERT(CutAnsweredBeforeEnd, frame_valid_q && frame_res.cut |-> !answer_cut_q ||
                                    answer_stream_q != frame_res.stream)
-  `BJ_ASSERT(LinkDoneWhileLinking, link_done_i |-> linking_q)
-  `BJ_ASSERT(LinkStartAfterDone, link_start |-> !linking_q || link_done_i)
   `BJ_ASSERT(DiscValidHeld, disc_valid_o && !disc_ready_i |=> disc_valid_o)
   `BJ_ASSERT(DiscReqStable, disc_valid_o && !disc_ready_i |=> $stable(disc_req_o))
   `BJ_ASSERT(RetireOneHot, $onehot0(retire_o))

@@ -28,8 +28,6 @@ module bj_queue_manager
     input  bj_enq_req_t                                                   enq_req_i,
     output logic                                                          enq_rsp_valid_o,
     output logic        [ NUM_PORTS-1:0]                                  enq_rsp_accept_o,
-    // The last copy of a stored frame was linked in the cycle before
-    output logic                                                          link_done_o,
     // Head of every queue, popped by the transmit side of its port
     output logic        [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                 head_valid_o,
     output bj_desc_t    [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                 head_desc_o,
@@ -284,18 +282,6 @@ module bj_queue_manager
       link_left_q <= link_left_q & ~link_pick;
     end
   end
-
-  logic link_done_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      link_done_q <= 1'b0;
-    end else begin
-      link_done_q <= link_fire && link_last;
-    end
-  end
-
-  assign link_done_o = link_done_q;
 
   always_ff @(posedge clk_i) begin
     if (stored_fire) begin

@@ -14,8 +14,8 @@ module bj_fwd_assert_arbiter
     input logic [NUM_STREAMS-1:0] ready_o
 );
 
-  localparam int ExpressBound = 8;
-  localparam int SecondBound = 90;
+  localparam int ExpressBound = 13;
+  localparam int PreemptBound = 27;
 
   logic enable_q;
   int   wait_q[NUM_STREAMS];
@@ -34,10 +34,10 @@ module bj_fwd_assert_arbiter
   end
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
-    if (s % NUM_SIDES == SIDE_EXP && s / NUM_SIDES != MGMT_PORT) begin : g_express
+    if (s % NUM_SIDES == SIDE_EXP) begin : g_express
       `BJ_ASSERT(ArbExpressWaitBound, wait_q[s] <= ExpressBound)
-    end else begin : g_second
-      `BJ_ASSERT(ArbSecondWaitBound, wait_q[s] <= SecondBound)
+    end else begin : g_preempt
+      `BJ_ASSERT(ArbPreemptWaitBound, wait_q[s] <= PreemptBound)
     end
   end
 

@@ -20,7 +20,6 @@ module tb_commit;
   bj_enq_req_t enq_req_o;
   logic enq_rsp_valid_i;
   logic [NUM_PORTS-1:0] enq_rsp_accept_i;
-  logic link_done_i;
   logic disc_valid_o;
   logic disc_ready_i;
   bj_disc_req_t disc_req_o;
@@ -76,7 +75,6 @@ module tb_commit;
       .enq_req_o       (enq_req_o),
       .enq_rsp_valid_i (enq_rsp_valid_i),
       .enq_rsp_accept_i(enq_rsp_accept_i),
-      .link_done_i     (link_done_i),
       .disc_valid_o    (disc_valid_o),
       .disc_ready_i    (disc_ready_i),
       .disc_req_o      (disc_req_o),
@@ -132,21 +130,6 @@ module tb_commit;
   int ends_sent[NUM_STREAMS];
   int retired[NUM_STREAMS];
   logic [TAG_W-1:0] next_tag[NUM_STREAMS];
-
-  // Linker stand-in. A stored frame with accepted copies stays pending from
-  // its retire until the step after link_done_i, and the next stored frame is
-  // taken at the earliest in the step before that pulse, as the queue manager
-  // takes it while the last copy links.
-  typedef struct {
-    int stream;
-    int done_step;
-  } link_t;
-
-  int linking_open[NUM_STREAMS];
-  link_t link_q[$];
-  int link_pulsed = -1;
-  int link_waits = 0;
-  int link_blocked_cuts = 0;
 
   int checks = 0;
   int cycle = 0;
@@ -372,7 +355,6 @@ module tb_commit;
       if (f.mask != '0) begin
         check(stat_o.enqueued && stat_o.drop == DROP_NONE, "enqueued outcome wrong");
         enqueued++;
-        linking_open[s]++;
         // An enqueued frame asks for learning with its outcome
         if (f.res.learn) begin
           learn_expected = 1'b1;
@@ -401,7 +383,6 @@ module tb_commit;
   task automatic check_enqueue();
     int s;
     int k;
-    link_t entry;
     frame_t f;
     bj_desc_t want;
     s = int'(enq_req_o.desc.stream);
@@ -443,13 +424,6 @@ module tb_commit;
       answer_mask = chance(p_refuse) ? '0 : (f.res.dest & NUM_PORTS'($urandom));
       frames[s][k].mask = answer_mask;
       answer_due = 1'b1;
-      if (answer_mask != '0) begin
-        check(link_q.size() == 0 || cycle >= link_q[$].done_step - 1,
-              "stored frame taken while the one before still links");
-        entry.stream = s;
-        entry.done_step = cycle + 1 + $countones(answer_mask) + int'($urandom % 4);
-        link_q.push_back(entry);
-      end
     end
   endtask
 
@@ -462,7 +436,6 @@ module tb_commit;
     if (frames[cand_stream].size() == 0) return 1'b0;
     f = frames[cand_stream][0];
     if (f.res.tag != cand_tag) return 1'b0;
-    if (linking_open[cand_stream] != 0) return 1'b0;
     ok = !last_enq_valid;
     for (int e = 0; e < NUM_NET_PORTS; e++) begin
       if (f.res.dest[e] && (!ct_idle_i[e] || cycle - last_fire[e] < 17)) ok = 1'b0;
@@ -666,13 +639,6 @@ module tb_commit;
 
     // Results reach the pending counts two cycles after they are driven
     if (res_lag2 >= 0) results_sent[res_lag2]++;
-
-    // Last step's link pulse has lowered the pending count
-    if (link_pulsed >= 0) begin
-      check(linking_open[link_pulsed] > 0, "link pulse without a linking frame");
-      linking_open[link_pulsed]--;
-      link_pulsed = -1;
-    end
     res_lag2 = res_lag1;
     res_lag1 = -1;
     cut_stat_now = cut_stat_due;
@@ -718,11 +684,11 @@ module tb_commit;
     end
 
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      check(int'(pending_o[s]) == results_sent[s] - retired[s] + linking_open[s], $sformatf(
+      check(int'(pending_o[s]) == results_sent[s] - retired[s], $sformatf(
             "pending of stream %0d is %0d, expected %0d",
             s,
             pending_o[s],
-            results_sent[s] - retired[s] + linking_open[s]
+            results_sent[s] - retired[s]
             ));
     end
 
@@ -745,16 +711,8 @@ module tb_commit;
       cut_stat_enqueued = answer_mask != '0;
     end
 
-    // Link pulse of the frame in the linker
-    link_done_i = link_q.size() != 0 && cycle == link_q[0].done_step;
-    if (link_done_i) link_pulsed = link_q.pop_front().stream;
-
     // Inputs of this cycle's decision, then its outputs once settled
     enq_ready_i = chance(p_enq_ready);
-    if (link_q.size() != 0 && cycle < link_q[$].done_step - 1) begin
-      enq_ready_i = 1'b0;
-      link_waits++;
-    end
     // A side stays idle while nothing is enqueued to it, which is the case
     // while a cut-through request waits
     for (int e = 0; e < NUM_NET_PORTS; e++) begin
@@ -777,12 +735,6 @@ module tb_commit;
     // Enqueue
     if (last_enq_valid) begin
       check(enq_valid_o && enq_req_o == last_enq_req, "enqueue dropped or changed before ready");
-    end
-    if (cand_valid && cand_static && linking_open[cand_stream] != 0 &&
-        frames[cand_stream].size() != 0 && frames[cand_stream][0].res.tag == cand_tag) begin
-      link_blocked_cuts++;
-      check(!(enq_valid_o && enq_req_o.desc.cut && enq_req_o.desc.tag == cand_tag),
-            "frame cut through while an earlier frame of its context was still linking");
     end
     if (cand_valid && cut_expected()) begin
       check(enq_valid_o && enq_req_o.desc.cut, $sformatf(
@@ -896,7 +848,6 @@ module tb_commit;
     hdr_take_i = '0;
     hdr_head_i = '0;
     ct_count_i = '0;
-    link_done_i = 1'b0;
     for (int e = 0; e < NUM_NET_PORTS; e++) last_fire[e] = -100;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       headers[s] = 0;
@@ -904,7 +855,6 @@ module tb_commit;
       results_sent[s] = 0;
       ends_sent[s] = 0;
       retired[s] = 0;
-      linking_open[s] = 0;
       next_tag[s] = TAG_W'($urandom);
     end
     rst_ni = 1'b0;
@@ -1042,9 +992,6 @@ module tb_commit;
           "too little cut-through: %0d cut, %0d refused, %0d multi-port, %0d bad end, %0d missed",
           cuts, cuts_refused, cuts_multi, cuts_bad_end, cut_misses));
     check(cut_waits > 10, "no cut-through request waited for the queue manager");
-    check(link_blocked_cuts > 10 && link_waits > 100, $sformatf(
-          "linker seen too little: %0d cuts held back by a linking frame, %0d linker waits",
-          link_blocked_cuts, link_waits));
     check(psfp_held > 10, $sformatf("only %0d frames held back by a filter or gate", psfp_held));
     check(lates > 15 && late_edges > 10, $sformatf(
           "only %0d frames refused as late, %0d cut at the limit", lates, late_edges));
@@ -1063,7 +1010,6 @@ module tb_commit;
     $display("tb_commit: %0d policing drops, %0d yellow (%0d enqueued), held %0d times with a frame ready",
              police_drops, police_yellow, yellow_enqueued, held_ready);
     $display("tb_commit: %0d stored because of their filter or gate", psfp_held);
-    $display("tb_commit: %0d cuts held back by a frame still linking", link_blocked_cuts);
     $display("tb_commit: %0d enqueued, %0d refused, %0d discarded, %0d learn requests", enqueued,
              refused, discarded, learn_requests);
     $display("PASS tb_commit: %0d checks", checks);

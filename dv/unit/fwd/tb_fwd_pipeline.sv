@@ -9,8 +9,7 @@ module tb_fwd_pipeline;
   localparam int TblGap = 16;
   localparam int MacPool = 48;
   localparam int VidPool = 12;
-  localparam int ExpressRun = 8;
-  localparam int NumSecond = NUM_STREAMS - NUM_NET_PORTS;
+  localparam int ExpressRun = 2;
 
   // Model types
   typedef struct packed {
@@ -395,8 +394,8 @@ module tb_fwd_pipeline;
   bit vlan_write_accepted = 0;
   bit grant_skipped = 0;
   int skipped_grants = 0;
-  int last_express = NUM_NET_PORTS - 1;
-  int last_preempt = NumSecond - 1;
+  int last_express = NUM_PORTS - 1;
+  int last_preempt = NUM_PORTS - 1;
   int express_run = 0;
 
   function automatic bj_hdr_t random_header();
@@ -453,15 +452,9 @@ module tb_fwd_pipeline;
     return h;
   endfunction
 
-  // Second group: the preemptable contexts of the network ports, then both
-  // contexts of the management port
-  function automatic int second_stream(int i);
-    return i < NUM_NET_PORTS ? 2 * i + 1 : 2 * MGMT_PORT + (i - NUM_NET_PORTS);
-  endfunction
-
-  function automatic int rr_pick(logic [15:0] req, int last, int n);
-    for (int k = 1; k <= n; k++) begin
-      int i = (last + k) % n;
+  function automatic int rr_pick(logic [8:0] req, int last);
+    for (int k = 1; k <= 9; k++) begin
+      int i = (last + k) % 9;
       if (req[i]) return i;
     end
     return -1;
@@ -472,8 +465,8 @@ module tb_fwd_pipeline;
     if (rst_n) begin
       logic [NUM_STREAMS-1:0] taken;
       logic [NUM_STREAMS-1:0] waiting;
-      logic [15:0] express_req;
-      logic [15:0] preempt_req;
+      logic [8:0] express_req;
+      logic [8:0] preempt_req;
       int winner;
 
       // Arbitration against the model grant
@@ -494,13 +487,13 @@ module tb_fwd_pipeline;
         end
       end
 
-      // Next grant: network express group first unless eight express grants
-      // have passed a waiting second-group header, round-robin in each group
+      // Next grant: express group first unless two express grants
+      // have passed a waiting preemptable header, round-robin in each group
       waiting = hdr_valid & ~hdr_ready;
-      express_req = '0;
-      preempt_req = '0;
-      for (int p = 0; p < NUM_NET_PORTS; p++) express_req[p] = waiting[2*p];
-      for (int i = 0; i < NumSecond; i++) preempt_req[i] = waiting[second_stream(i)];
+      for (int p = 0; p < 9; p++) begin
+        express_req[p] = waiting[2*p];
+        preempt_req[p] = waiting[2*p+1];
+      end
       exp_ready = '0;
       grant_skipped = vlan_write_accepted;
       vlan_write_accepted = tbl_valid && tbl_ready && tbl_req.target == TBL_VLAN &&
@@ -508,12 +501,12 @@ module tb_fwd_pipeline;
       if (grant_skipped) skipped_grants++;
       if (init_done && !grant_skipped) begin
         if (preempt_req != 0 && (express_req == 0 || express_run == ExpressRun)) begin
-          winner = rr_pick(preempt_req, last_preempt, NumSecond);
+          winner = rr_pick(preempt_req, last_preempt);
           last_preempt = winner;
-          exp_ready[second_stream(winner)] = 1'b1;
+          exp_ready[2*winner+1] = 1'b1;
           express_run = 0;
         end else if (express_req != 0) begin
-          winner = rr_pick(express_req, last_express, NUM_NET_PORTS);
+          winner = rr_pick(express_req, last_express);
           last_express = winner;
           exp_ready[2*winner] = 1'b1;
           if (preempt_req != 0) express_over_preempt++;
@@ -806,8 +799,8 @@ module tb_fwd_pipeline;
     hdr_valid = '0;
     pending_q.delete();
     exp_ready = '0;
-    last_express = NUM_NET_PORTS - 1;
-    last_preempt = NumSecond - 1;
+    last_express = NUM_PORTS - 1;
+    last_preempt = NUM_PORTS - 1;
     clear_model();
     repeat (3) @(negedge clk);
     release_reset();
