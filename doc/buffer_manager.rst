@@ -283,16 +283,13 @@ pool check, and 18 streams doing that at once would have taken more than the
 64-cell margin from the unused reserves of others.
 
 A receive context also waits for a place in its header FIFO. The forwarding
-arbiter (``bj_fwd_arbiter``) grants one header per cycle, with the express
-contexts of the network ports first. The other contexts (preemptable and
-management) are owed one grant after every eight express grants.
-``hdr_ready`` rises within 8 cycles for a network express context, as the
-``fwd_arbiter`` job of ``make formal`` proves. The other contexts wait at
-most 90 cycles, a bound that simulation reaches but no proof has decided.
-Frames of 64 octets or more start at least 8.6 cycles apart at 25 Gb/s, so
-the four places of the header FIFO are enough for an express context. A
-preemptable context behind a long run of express headers can fill its FIFO
-and then holds ``tready`` low until a header leaves.
+arbiter (``bj_fwd_arbiter``) grants one header per cycle, express first, but
+after two express grants made while a preemptable header waits the next
+grant goes to the preemptable group. ``hdr_ready`` rises within 13 cycles
+for an express context and within 27 for a preemptable one, as the
+``fwd_arbiter`` job of ``make formal`` proves. Frames of 64 octets or more
+start at least 8.6 cycles apart at 25 Gb/s, so at most three headers arrive
+while one waits, and the four places of the header FIFO are enough.
 
 Read counts
 -----------

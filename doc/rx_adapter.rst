@@ -196,14 +196,13 @@ While a frame is dropped or cut, ``rx_ready_o`` stays high until its last
 beat.
 
 The header FIFO holds four headers, and a header is pushed at a frame's
-second beat. The forwarding arbiter serves the network express contexts
-first and round-robin, and owes the other contexts one grant after every
-eight express grants. A network express header therefore waits at most 8
-cycles, and a full FIFO would need four frames in that time, which frames of
-64 octets or more can't do (they start at least 8.6 cycles apart at
-25 Gb/s). A preemptable or management header can wait up to 90 cycles behind
-a long run of express headers, so its FIFO can fill and stall ``tready``.
-Runt storms can exceed one header per cycle and will stall ``tready`` too.
+second beat. The forwarding arbiter serves express contexts first and
+round-robin, but after two express grants made while a preemptable header
+waits the next grant goes to the preemptable group. An express header
+therefore waits at most 13 cycles and a preemptable one at most 27, and a
+full FIFO needs four frames in that time, which frames of 64 octets or more
+can't do (they start at least 8.6 cycles apart at 25 Gb/s). Runt storms can exceed one
+header per cycle and will stall ``tready``.
 
 Statistics
 ----------
