@@ -522,11 +522,32 @@ The next rework keeps the close offsets in the list RAM and takes them into
 the time-to-close unit with the next entry, so the main walker holds 42-bit
 entries instead of 306-bit rows and the advance walker 34-bit rows. Walker
 and calculator times are 35 bits wide instead of 64 (``doc/time_gate.rst``).
-``make synth-unit UNIT=bj_time_gate`` was queued for a slot on this version
-(commit 387cdf3) but had not started after an hour on a machine with a load
-average above 40, so it was stopped and there is no ASAP7 figure for it. The
-miss against the 150,000-cell budget therefore stands at the last figure
-above.
+``make synth-unit UNIT=bj_time_gate`` on this version (commit f88e706, one
+core, beside one testbench build) took 45 minutes of wall time, against the target of
+30 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Budget
+     - WNS netlist
+     - Cells buffered
+     - WNS buffered
+     - Hold WNS
+   * - ``bj_time_gate``
+     - 959,131
+     - 150,000
+     - -2,920
+     - 1,030,850
+     - +141
+     - +70
+
+The buffered netlist meets 320 MHz at the slow corner, so the miss is in area
+and Yosys time only. Its worst path runs from the time counter
+(``u_counter/time_o``) through 96 cells into the time to close of port list 3
+(``g_list[3].u_list/g_port.u_ttc/ttc_o``).
 
 The table gives Yosys's own gate counts for the modules that changed, each
 read on its own with ``BJ_MACROS`` set, run through ``synth -flatten -run
