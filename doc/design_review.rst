@@ -220,14 +220,17 @@ case in the test plan (``doc/verification.rst``).
    * - CR11
      - major
      - The proofs cover single units, and coverage is not measured.
-     - Proofs at the formal size (``BJ_FORMAL``) of the queue manager's
-       answers and counts, selection across sides and length-aware gating,
-       each also bound as assertions in simulation. Cell ownership, queue
-       order, the gate engine's cycle boundary and the express bound are not
-       proved yet. ``make coverage`` measures line coverage and covergroups,
-       so far over the unit testbenches only.
-     - ``make formal`` (``queue_manager``, ``tx_select``, ``tx_lag``),
-       ``tb_queue_manager``, ``tb_tx_port``, ``make coverage``
+     - Proofs at the formal size (``BJ_FORMAL``): the queue manager's answers
+       and counts, selection across sides and length-aware gating, cell
+       ownership at the free lists (``cell_alloc``, ``cell_free``,
+       ``cell_discard``), queue order with no loss or duplicate
+       (``queue_free``, ``queue_order``) and the express bound at the
+       express side's frame start. Each property is also bound as assertions
+       in simulation. The gate engine's cycle-boundary harness does not
+       decide, and the transmit port harness at its stream outputs reaches
+       only bounded depths. ``make coverage`` has measured 45 of the
+       top-level tests.
+     - ``make formal``, ``dv/formal/bounded/``, ``make coverage``
        (``doc/verification.rst``)
    * - RV1
      - critical
@@ -262,3 +265,124 @@ case in the test plan (``doc/verification.rst``).
      - Each list has a second slot with its own comparator for the next
        cycle start, filled when the event is armed.
      - ``tb_time_gate``, ``tb_time_gate_dense``, ``tb_gate_dense``
+   * - CR12
+     - critical
+     - With every side starting a long frame at once, the preemptable side
+       of port 3 runs dry 12 cycles after its first beat (``start_align``).
+       Arbitration lets every side meet every other at one bank, and a
+       frame collects several cells in one bank when banks run short.
+     - Not fixed. The plan replaces arbitration with a fixed bank wheel and
+       bank-order placement with bursts at both ends. The wheel alone was
+       built and proved on a branch, but without transmit bursts its readers
+       ran dry in ``tb_bm_storm``, so it is not in the design.
+     - ``start_align`` (fails, known issue)
+   * - CR13
+     - major
+     - The specification's stage count gives 71 cycles of cut-through
+       latency at 1 to 1 Gb/s with every express header at once, against 64.
+     - Not fixed. The arbiter of RV7 would bring the count to 66, and the
+       cut-through copy written straight into the staged entry is needed to
+       reach 64. Neither is in the design.
+     - ``ct_latency_worst`` (68 cycles, fails, known issue),
+       ``ct_latency_pairs`` (every pair 62 or less)
+   * - CR14
+     - major
+     - The gate engine is 1,075,112 cells against 150,000, mostly in walker
+       rows that carry the close offsets and in 64-bit slot times.
+     - Walker rows hold gate states, operation and interval only, and the
+       time-to-close block reads the close offsets of the next entry from
+       the list RAM. Walker and calculator times are 35 bits, compared
+       modulo that width, which took the unit to 959,131 cells. Next-close
+       times and fewer calculators are not built.
+     - ``tb_time_gate``, ``tb_time_gate_dense``, ``tb_gate_dense``,
+       ``make synth-unit UNIT=bj_time_gate``
+   * - CR15
+     - minor
+     - ``tb_fwd_learn`` fails "learn fields of a new SA" at simulator seeds
+       2, 8 and 9.
+     - A testbench fault: the stream lookup inputs were left unconnected,
+       so their random start-up value closed a stream gate. Two more
+       testbench faults were fixed with it (a set collision at seed 12 and a
+       latency check timed from the drained FIFO). The design was right.
+     - ``tb_fwd_learn`` and its runs at seeds 2, 8 and 9, ``learn_seed2``,
+       planted faults M192 to M196
+   * - CR16
+     - minor
+     - At ``start_align`` seed 7 the ``LagFitExact`` checker reads an empty
+       front entry whose descriptor is not reset and fails on a wrapped
+       length.
+     - The check is qualified by the entry's valid state, and the checker
+       is bound into the transmit port, where that state is visible.
+     - ``tb_tx_port``, ``start_align`` at seed 7 (no checker failure; the
+       known underrun remains), every top-level test at seeds 101 and 202
+   * - CR17
+     - major
+     - The express bound harnesses copy adapter lines, and hold and the
+       gate are proved at selection only, not at what the MAC sees.
+     - A harness of the whole transmit port states hold, gate and the
+       express bound at its stream outputs. PDR does not decide it, so the
+       proofs stay at selection and at the express side's frame start. The
+       same properties are checked at the outputs in simulation. The harness
+       showed that a preemptable frame can start on a closed gate when a
+       hold kept it back or when preemption was active at its selection.
+     - ``dv/formal/bounded/tx_port_*.sby`` (23 to 24 cycles, each failing on
+       a planted fault), ``bj_tx_assert_express`` in ``tb_tx_port`` and the
+       top-level tests
+   * - CR18
+     - major
+     - Under a preemptable storm, preemptable copies can take the whole
+       descriptor pool and express copies are tail-dropped, unless the
+       preemptable frame thresholds are lowered.
+     - The one-cycle enqueue check keeps ``DESC_RESERVE`` descriptors (reset
+       512) that only express copies may take.
+     - ``tb_queue_manager`` (reserve rounds), ``queue_free``,
+       ``queue_order``, ``queue_manager``, ``storm_isolation`` at reset
+       thresholds, planted faults M185 to M191
+   * - CR19
+     - major
+     - The switch has no timing figure as a whole, because a linked netlist
+       of 5.3 million cells does not finish timing on these machines.
+     - Timing is closed by unit (``make synth-unit``, table in
+       ``doc/timing.rst``). ``make boundary`` checks the hierarchical rule,
+       that every signal between units leaves or enters a flop, but it has
+       no completed run yet. The unit reports show unregistered input to
+       output paths in commit, forwarding and stream filtering, and the top
+       level holds the management gearboxes and a few gates.
+     - ``make synth-unit``; ``make boundary`` (not run to the end)
+   * - RV5
+     - critical
+     - 64-octet frames into a 25 Gb/s egress wait a whole wheel turn per
+       frame, and a writer with one cell ready misses its next bank.
+     - Not built: bursts at both ends depend on the bank wheel.
+     - ``tput_64``, ``tput_65``, ``tput_imix`` (pass on the slot arbiter)
+   * - RV6
+     - critical
+     - With strict bank order a congested port's frames fill a few banks,
+       and admission by the emptiest bank refuses every port.
+     - Not built: head cell from the fullest bank and leftovers back to the
+       free FIFOs come with bank-order placement.
+     - ``bank_full_order`` (fails, known issue), ``bank_balance`` (passes;
+       the register map shows the total free count only)
+   * - RV7
+     - major
+     - The management port's express header in the express group and a
+       10-cycle pipeline give 68 cycles at 1 to 1 Gb/s.
+     - Not in the design. The arbiter with only the network express contexts
+       in the first group and one owed grant after eight was built and its
+       express bound of 8 proved, but ``ct_claim_late`` failed with it.
+     - ``fwd_arbiter`` (express bound 13 today), ``ct_latency_worst``
+   * - RV8
+     - critical
+     - A broadcast of the express context of port 0 waits behind 16 copies in
+       the linker, and a unicast of the same class behind it cuts through
+       ahead of it.
+     - Not in the design. The count that falls only when the frame's last
+       accepted copy is linked went with the arbiter change of RV7.
+     - ``ct_order_linker`` (passes, without reaching the window)
+   * - RV9
+     - major
+     - Close offsets read at the entry start leave the old close in place for
+       2 to 4 cycles and hold a window's first frame.
+     - The close offsets are read with the next entry. Next-close times that
+       shift with the lists at a step are not built yet.
+     - ``tb_time_gate``, ``tb_gate_dense``, ``gate_accuracy``
