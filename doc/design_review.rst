@@ -273,7 +273,7 @@ case in the test plan (``doc/verification.rst``).
        frame collects several cells in one bank when banks run short.
      - Not fixed. The plan replaces arbitration with a fixed bank wheel and
        bank-order placement with bursts at both ends. The wheel alone was
-       built and proved on a branch, but without transmit bursts its readers
+       built and proved, but without transmit bursts its readers
        ran dry in ``tb_bm_storm``, so it is not in the design.
      - ``start_align`` (fails, known issue)
    * - CR13

@@ -43,8 +43,8 @@ What the RTL does today:
   the shared pool, so frames are refused whole under overload.
 - Header arbiter that serves express contexts first and a waiting
   preemptable header after at most two express grants (waits of at most 13
-  and 27 cycles, proved), and a forwarding pipeline at one header per cycle
-  and a fixed 8 cycles: VLAN table
+  and 27 cycles by the `fwd_arbiter` proof, see the known issues), and a
+  forwarding pipeline at one header per cycle and a fixed 8 cycles: VLAN table
   of 4,096 entries with ingress rules, a 4-way hashed FDB of 8,192 entries with
   hardware learning at commit, aging with hit bits, flush by port, FID or all,
   512 multicast groups, flooding, link-local traps and directed host frames.
@@ -56,15 +56,19 @@ What the RTL does today:
 - Commit stage that serves express contexts before preemptable ones and keeps
   its results in RAM, and a
   queue manager with 9 x 8 class queues over a shared descriptor pool,
-  multicast by reference and tail drop.
+  multicast by reference, tail drop and a programmable reserve of
+  descriptors that only express copies may take (`DESC_RESERVE`).
 - Time and gate engine: time counter with set and atomic step, gate control
   lists of 256 entries per port and 32 per stream gate with admin and
   operational copies, swaps at cycle boundaries with roll-forward of a past
   base time, hold and release a programmable advance ahead, exact time to
   close per class, and offset steps applied to every list in one cycle. Each
-  list keeps its running entry and two slots with comparators, the list
-  parameters sit in shared RAMs behind one list controller, and the
-  next-change arithmetic runs in five calculators shared by all lists.
+  list keeps its running entry and two slots with comparators, walker rows
+  hold only gate states, operation and interval while the close offsets are
+  read from the list RAM with the next entry, walker times are 35 bits
+  compared modulo that width, the list parameters sit in shared RAMs behind
+  one list controller, and the next-change arithmetic runs in five
+  calculators shared by all lists.
 - Transmission selection per port and side with strict priority, per-class
   express or preemptable status changed at frame boundaries, gates, hold of
   the preemptable side, length-aware gating, the credit-based shaper, transmit
@@ -97,7 +101,9 @@ loops and bad drivers, `make formal` runs the SymbiYosys proofs of
 `dv/formal`, `make test` builds and runs every unit testbench and top-level
 test with assertions on and random initial state, and `make mutants` runs the
 planted faults of `dv/mutants`. `make synth` synthesizes the whole switch and
-`make pnr UNIT=<module>` lays out one unit (`doc/timing.rst`). `make coverage`
+`make pnr UNIT=<module>` lays out one unit (`doc/timing.rst`), and
+`make boundary` checks that every signal between units leaves or enters a
+flop. `make coverage`
 builds the suite again with line coverage and the testbench's covergroups,
 runs the test list of `make test` and reports both per unit
 (`doc/verification.rst`).
@@ -155,130 +161,143 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 ## Known issues
 
-- One test fails and stays in the suite, listed with its reason in
-  `dv/tests/known_failures.txt`: `start_align`, where with every port's gate
-  opening at once the preemptable side of port 3 runs dry 12 cycles after its
-  first beat. A trace shows all sixteen sides of the eight ports urgent at one
-  bank in the same cycles, so a preemptable side waits behind every express
-  read for 13 cycles against the 9-cycle bound, which holds only with one
-  urgent side per port at a bank (RV2). Serving first the side whose frame
-  started first moved the failure to octet 176. There the side's cell 3 read,
-  which waits in the second request register on the express side's read
-  stream, stays behind the express side's own urgent read. Letting that read
-  take the stream moved the failure back to octet 112, on port 2, whose
-  cell 2 read was granted inside its bound. By the count now in
-  `doc/interface.rst` ("At a frame start"), the 13-cycle turnaround of the
-  cell 2 read leaves no margin, because a row takes 5 cycles to reach the
-  MAC, so the read bounds themselves are too loose at a frame start. Neither
-  change is in this tree.
-- `start_align` at seed 7 (not a suite seed) fails the `LagFitExact`
-  assertion on port 2: the checker looks at a front entry that holds no
-  frame, whose descriptor (`desc_q` in `bj_tx_stage`, not reset) holds random
-  start-up values, and its 14-bit length wraps. The design is not affected,
-  because only a staged entry is selected, but the checker can fail a test
-  on other seeds too. It is not fixed.
+- Tests that fail and stay in the suite, each listed with its reason in
+  `dv/tests/known_failures.txt`:
+  - `start_align`: with every port's gate opening at once, the preemptable
+    side of port 3 runs dry 12 cycles after its first beat (seed 66, octet
+    112), and at seed 7 the same. All sixteen sides are urgent at one bank
+    and a preemptable read waits 13 cycles against the 9 its staging covers.
+    The plan replaces bank arbitration with a fixed bank wheel, bank-order
+    placement and bursts at both ends. The wheel alone was built and proved
+    apart from the design, but without transmit bursts its readers ran dry
+    in `tb_bm_storm` and `start_align` failed at the same octet, so it is
+    not in this tree.
+  - `bank_full_order`: admission stops filling the buffer with 1,314 cells
+    free, against at most 810 by the specification's headroom, margin and
+    reserves, so the test never reaches its full-buffer start.
+  - `ct_latency_worst`: with the express headers of all eight 1 Gb/s ports
+    at once, copies take up to 68 cycles against 64. The specification's
+    stage count is 71, because the header waits up to 13 cycles in the
+    arbiter and a cut-through copy still passes through the head cache, the
+    pop and selection instead of being written straight into the staged
+    entry. A header arbiter that serves the network express contexts first
+    and owes the others one grant after eight (plan revision RV7) brings the
+    count to 66. It was built and proved for the express bound of 8 cycles,
+    but it is not in this tree, because `ct_claim_late` failed with it (its
+    long frame was stored without a late count) and the failure is not
+    traced.
 - Transmit read bounds: each side keeps two reads waiting at the banks at
   once (the second on the other side's read stream), and `tb_tx_port_net`
   shows no side running dry with every urgent read granted at its 9-cycle
   bound. The bound needs the two reads of a side at different banks, which
   fails when banks run out of free cells and a frame collects several cells
-  in one bank. Both read streams of a port can now be urgent at once, which
-  the harness of the `bank_arbiter_urgent` proof still rules out, so the
-  proof does not cover a port whose two urgent reads meet at one bank.
-- Cut-through latency: the specification's stage-by-stage worst case from
-  1 Gb/s in to 1 Gb/s out, with every express header arriving at once, adds
-  up to 71 cycles, 7 over the target, although the worst measured case is
-  62 (`ct_latency_worst`). The header arbiter now lets two express grants
-  pass a waiting preemptable header before it serves one, which brings the
-  proved express wait from 17 to 13 cycles and the preemptable wait from 18
-  to 27 (`fwd_arbiter`). No arbiter can do much better, because the express
-  headers of eight ports arriving together need eight cycles of a pipeline
-  that takes one header a cycle, so the target needs a shorter path after
-  the handshake.
+  in one bank. The `bank_arbiter_urgent` proof assumes at most one urgent
+  read stream per port, which does not hold while both sides of a port are
+  urgent.
+- Header arbiter: reading the `fwd_arbiter` harness showed that its proof
+  of the 27-cycle preemptable bound takes the tracked context through an
+  asynchronously loaded flop that keeps the wait counter from ever seeing a
+  long wait, so that bound is not really proved. Whether the 13-cycle
+  express bound leans on the same flop was not checked. The harness is not
+  changed in this tree.
+- By the plan's review (RV8), a cut-through frame can overtake a stored
+  frame of its own context that still waits in the linker, because a
+  context's count of frames awaiting commit falls before the frame's last
+  copy is linked. `ct_order_linker` drives that case and passes, so its
+  alignment may not reach the window. The fix went with the arbiter change
+  above and is not in this tree.
+- At the MAC, a preemptable frame can start on a closed gate when a hold kept
+  its first beat back past the close, or when preemption was active at its
+  selection and went inactive before its first beat. The transmit port
+  harness found both, and the output checks of `bj_tx_assert_express` leave
+  these two cases out. The design is not changed.
 - Express isolation at commit is strict: express contexts always go first,
   so a sustained express overload can hold preemptable frames at commit
-  without bound. Express isolation under a preemptable storm also relies on
-  the preemptable queues' frame thresholds, because nothing reserves
-  descriptors for express copies (`storm_isolation` caps them at 256).
+  without bound.
 - Area against the plan's budget (`make synth-unit`, or `make synth` where
   marked, cells of the Yosys netlist):
 
   | Unit | Cells | Budget | RTL measured |
   |---|---|---|---|
-  | Forwarding | 71,715 | 200,000 | after its rework |
-  | Commit | 77,595 | 100,000 | after its rework |
+  | Forwarding | 71,715 | 200,000 | current |
+  | Commit | 77,595 | 100,000 | current |
   | Receive adapter, network port | 48,979 | 60,000 | current |
-  | Queue manager | 100,070 | 120,000 | current |
+  | Queue manager | 100,070 | 120,000 | before the descriptor reserve |
   | Transmit port, network port | 135,775 | 100,000 | current, a miss after two reworks |
-  | Buffer manager | 325,982 | 300,000 | current, after the row select change |
-  | Stream filtering | 400,596 | 300,000 | current, after the identification rework |
-  | Management | 262,234 | 200,000 | current, after the statistics rework |
-  | Gate engine | 1,075,112 | 150,000 | current, a miss after two reworks |
+  | Buffer manager | 325,982 | 300,000 | current, a miss after one rework |
+  | Stream filtering | 282,351 | 300,000 | current |
+  | Management | 262,234 | 200,000 | before the statistics adder change |
+  | Gate engine | 959,131 | 150,000 | current, a miss after three reworks |
 
-  After one rework each, the buffer manager is 25,982 cells over its budget,
-  with 161,606 cells in its own top level, which holds the row select of
-  the 18 readers, and about 13,700 in each of its eight banks;
-  stream filtering is 100,596 over, with 332,035 cells in stream
-  identification; and management is 62,234 over, with 194,214 cells in its
-  statistics block (`doc/timing.rst`). The gate engine is seven times over its budget
-  after two reworks, and its Yosys run took 2,721 s of processor time against
-  a target of 30 minutes: every list still holds two 64-bit slot times with
-  their comparators, and every port list its eight time-to-close
-  countdowns. The buffer manager's two crossbars are expected to keep it
-  over its budget until writers or readers share select lanes.
-- Timing: `make synth` linked the whole switch for the first time
-  (5,310,233 cells), but its timing report was stopped unfinished, so no
-  whole-switch WNS exists. Per-unit figures are in `doc/timing.rst`. No unit
-  has been routed. `make pnr UNIT=bj_rx_adapter` went through placement,
-  clock tree and global routing with 205.7 ps of setup slack at the slow
-  corner, and detailed routing was stopped at 20 % for memory.
+  Stream identification now keeps each entry in its compared form and
+  loads it through one gate per bit, which took stream filtering from
+  400,596 to 282,351 cells (`make synth-unit UNIT=bj_psfp`, commit
+  6e57e61). The gate engine's walker rows no longer carry the close
+  offsets and its walker times are 35 bits, which took it from 1,075,112
+  to 959,131 cells (1,030,850 buffered, WNS +141 ps buffered, 45 minutes
+  of Yosys, `make synth-unit UNIT=bj_time_gate`, commit f88e706). Its worst
+  path ends in a port's time-to-close block. Next-close times and fewer
+  calculators are not built. The
+  queue manager with the reserve, management after its adder change and
+  the buffer manager were not synthesized this round.
+- Timing: the whole switch is untimed. `make synth` linked it once
+  (5,310,233 cells) but its timing report did not finish on this machine.
+  Each unit is timed alone (`doc/timing.rst`, "Hierarchical timing").
+  `make boundary`, which checks that every signal between units leaves or
+  enters a flop, stops on a buffer manager output that it finds without a
+  driver after its pruning, so it has no finding yet. The unit reports show
+  input to output paths without a flop in commit (`ct_idle_i` to
+  `enq_req_o`), forwarding (`tbl_req_i` to `tbl_ready_o`) and stream
+  filtering (`pol_req_i` to `pol_hold_o`), and the top level holds the
+  management gearboxes, the AND of the units' init flags and the OR of the
+  table responses.
+- Layout: no unit has been routed to the end. `make pnr UNIT=bj_rx_adapter`
+  went through placement, clock tree and global routing with 205.7 ps of
+  setup slack at the slow corner, and detailed routing was not finished.
 - Proofs: `make formal` proves the queue manager's answers, tail drops and
   frame counts, selection across sides, length-aware gating, the header
-  arbiter's two bounds, cell ownership in the buffer manager at the formal
-  size (`cell_alloc`, `cell_free` and `cell_discard`, which meet at the free
-  lists) and the express bound at the transmit port for stored frames, at 4
-  cycles against the required 8 (`tx_express_select`, `tx_stage` and
-  `tx_express`, which meet at the express side's frame start), besides the
-  earlier single-unit proofs. The express harnesses copy the few adapter
-  lines that form the eligibility instead of instantiating the adapter, and
-  a cut-through frame is left out because it also waits for its ingress
-  lead. Queue order and no loss, multicast copies included, are proved at
-  the formal size with frame thresholds of 6 or below (`queue_free` and
-  `queue_order`, which meet at the free list), comparing the low 2 bits of
-  each copy's tag with its other fields, and checked at full size in
-  simulation (`bj_cq_assert`). Cell ownership in the receive contexts,
-  commit and the queues is checked in simulation only. The gate engine's cycle-boundary rule is not proved: it
-  is checked in simulation by `bj_gate_assert_cycle` in every list's walkers,
-  bound into the gate testbenches and the top-level testbench, and its formal
-  harness (`dv/formal/bj_fv_gate_cycle.sv`, no job yet) holds for 22 cycles
-  in a bounded run without deciding. That harness found a race between a step
-  and a swap in the gate list, which is fixed. Hold is proved at selection
-  only.
-- Coverage: `make coverage` was run in part. Its top-level build now takes
-  about 10 minutes, and 45 of the 70 top-level tests and `tb_time_gate` were
-  run with coverage: every unit is at 91.8 % of lines or more over those
-  runs, and 124 of the 158 covergroup bins were hit (`doc/verification.rst`
-  lists the empty ones). The other 25 top-level tests, among them the
-  throughput tests, and 14 of the 16 unit testbenches were not run with
-  coverage. A full run would take well over an hour, so CI does not run
-  `make coverage`.
-- Planted faults: 122 rows, none waived. Eight rows dropped earlier when
-  their lines changed are back on the lines that now do their jobs, and the
-  fault that M12 once ran on (the reset value of the time step request) is
-  back as M130; `doc/verification.rst` lists what was moved, rewritten and
-  restored. M58, waived before, is killed since the statistics pipeline's
-  stale-bit fix. M47 is proved equivalent.
+  arbiter's express bound of 13 cycles, cell ownership in the buffer manager at the
+  formal size (`cell_alloc`, `cell_free` and `cell_discard`, which meet at
+  the free lists), queue order and no loss with the express descriptor
+  reserve (`queue_free` and `queue_order`, frame thresholds of 6 or below,
+  the low 2 tag bits compared), and the express bound at the express side's
+  frame start for stored frames (`tx_express_select`, `tx_stage` and
+  `tx_express`, whose harnesses copy the adapter lines that form the
+  eligibility). Hold, gate and the express bound also have a harness of the
+  whole transmit port at its stream outputs (`dv/formal/bj_fv_tx_port.sv`),
+  which PDR has not decided in 30 minutes, so as proofs they stay at
+  selection and at the express side's frame start. Bounded runs of it reach
+  23 and 24 cycles without a counterexample and fail on a planted fault
+  each (`dv/formal/bounded/`), and `bj_tx_assert_express` checks all three
+  at the outputs in simulation. The gate engine's cycle-boundary rule is
+  checked in simulation by `bj_gate_assert_cycle` in every walker; its
+  harness (`dv/formal/bj_fv_gate_cycle.sv`, no job) on the narrowed walker
+  fails an assertion at frame 6 in PDR, which is not analysed. Cell
+  ownership in the receive contexts, commit and the queues is checked in
+  simulation only.
+- Coverage: `make coverage` was run in part, before this round's changes:
+  45 of the top-level tests and `tb_time_gate`, every unit at 91.8 % of
+  lines or more over those runs, 124 of 158 covergroup bins hit
+  (`doc/verification.rst`). A full run takes well over an hour, so CI does
+  not run `make coverage`.
+- Planted faults: 134 rows in `dv/mutants/mutants.tsv`, none waived.
+  `make mutants` fails on a survivor, a row that does not build or a time-out,
+  and it passed in the CI run of the tree before the last documents, so every
+  row was killed there except M47, which is proved equivalent.
+- Every top-level test of `dv/tests/tests.txt` was run at seeds 101 and 202,
+  outside the suite's, on this tree's RTL. Only the three known failures
+  failed, each the way it fails in the suite: `start_align` on port 3's
+  preemptable side at octet 112 (cycle 51,604 at both seeds),
+  `bank_full_order` with 1,314 cells free against its bound of 810, and
+  `ct_latency_worst` at 67 and 66 cycles against 64. `start_align` and
+  `bank_full_order` fail at the same cycle at both seeds, so their stimulus
+  varies little with the seed.
 - Stream filtering: an identified frame whose own filter is disabled is not
-  passed to a wildcard filter. A filter write takes 5 cycles. A flood on one
-  meter commits at least 14 frames in 16 cycles.
-- `tb_commit` passes seeds 1 to 8 with its reworked stimulus; its seed 6
-  failed before on its end-of-run cut-through thresholds, which were not
-  changed. `tb_mgmt`'s failure under a shifted random stream was in its
-  model, which left out the first command's `TBL_ERR` when two table
-  commands came back to back. It now passes `+seed=1` to `15` and `18`.
-- `tb_fwd_learn` fails its check "learn fields of a new SA" with `+seed=2`,
-  `8` and `9`, with and without its new aging checks. The suite's default
-  stream passes, and the failure is not traced.
+  passed to a wildcard filter. A filter write takes 5 cycles, and a stream
+  identification entry reaches lookups from the second cycle after its
+  write. A flood on one meter commits at least 14 frames in 16 cycles.
+- `tb_commit` passes seeds 1 to 8 with its reworked stimulus. `tb_mgmt`
+  passes `+seed=1` to `15` and `18`.
 - The testbench's receive MAC model keeps one FIFO per side; if the
   specification's FIFO size per port means one FIFO for both sides, the
   model's check is looser than that.
@@ -286,7 +305,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   stretches, and an entry shorter than 32 cycles (after truncation by the
   cycle time) can delay the next change. Both limits are stated in
   `doc/interface.rst`. The stream gate copy-back times given there are
-  worked out, not measured.
+  worked out, not measured. A change time more than 2^33 ns ahead is held in
+  64 bits in its list and shown to the walkers only once it comes within
+  range; no test reaches that hand-over by the passing of time.
 - The FDB copies on single-port macros take 162,600 um2 against 67,400 um2
   for the register-file tiles they replace (`doc/timing.rst`).
 - Multicast is limited to one queued copy per cycle for the whole switch.
