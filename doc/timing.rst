@@ -549,7 +549,7 @@ and Yosys time only. Its worst path runs from the time counter
 (``u_counter/time_o``) through 96 cells into the time to close of port list 3
 (``g_list[3].u_list/g_port.u_ttc/ttc_o``).
 
-The table gives Yosys's own gate counts for the modules that changed, each
+The next table gives Yosys's own gate counts for the modules that changed, each
 read on its own with ``BJ_MACROS`` set, run through ``synth -flatten -run
 :fine``, ``techmap``, ``abc`` and ``opt_clean`` and counted with ``stat``, close
 to the method of the table of the previous rework. They compare the two versions and do not
