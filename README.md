@@ -235,11 +235,11 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   6e57e61). The gate engine's walker rows no longer carry the close
   offsets and its walker times are 35 bits, which took it from 1,075,112
   to 959,131 cells (1,030,850 buffered, WNS +141 ps buffered, 45 minutes
-  of Yosys, `make synth-unit UNIT=bj_time_gate`, commit f88e706). Its worst
+  for `make synth-unit UNIT=bj_time_gate`, commit f88e706). Its worst
   path ends in a port's time-to-close block. Next-close times and fewer
   calculators are not built. The
   queue manager with the reserve, management after its adder change and
-  the buffer manager were not synthesized this round.
+  the buffer manager were not synthesized after their latest changes.
 - Timing: the whole switch is untimed. `make synth` linked it once
   (5,310,233 cells) but its timing report did not finish on this machine.
   Each unit is timed alone (`doc/timing.rst`, "Hierarchical timing").
