@@ -275,7 +275,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   fails an assertion at frame 6 in PDR, which is not analysed. Cell
   ownership in the receive contexts, commit and the queues is checked in
   simulation only.
-- Coverage: `make coverage` was run in part, before this round's changes:
+- Coverage: `make coverage` was run in part, before the latest changes:
   45 of the top-level tests and `tb_time_gate`, every unit at 91.8 % of
   lines or more over those runs, 124 of 158 covergroup bins hit
   (`doc/verification.rst`). A full run takes well over an hour, so CI does
