@@ -909,8 +909,8 @@ adder over the 20 increment bits and an incrementer in four blocks of 11
 bits above them, and the octet sums of the two sides of each port in
 ``bj_mgmt_stats`` use ripple-carry adders as well. The merge's accumulator
 adders were left as they were. ``tb_mgmt`` passes at seed 1 on this RTL
-(commit 2220329). Management was not synthesized again this round, because
-no synthesis slot came free, so it has no new figure and stays listed at
+(commit 2220329). Management was not synthesized again after that change,
+so it has no new figure and stays listed at
 262,234 cells, 62,234 over its budget.
 
 
@@ -949,7 +949,7 @@ The first run of ``make boundary`` (commit 06231a5) took 55 minutes of wall
 time on a machine with a load average near 40 and failed with "units not
 instantiated in the top", because ``read_slang`` flattens the design unless
 it is given ``--keep-hierarchy``. The script now passes that option, but
-the second run could not be made this round, so there are no findings from
+no second run has been made since, so there are no findings from
 the check yet. What the
 unit reports already show is that the rule does not hold today. ``bj_commit``
 (``ct_idle_i`` to ``enq_req_o``), ``bj_fwd_pipeline`` (``tbl_req_i`` to
