@@ -33,7 +33,8 @@ module bj_commit
     input  bj_end_t         [NUM_STREAMS-1:0]                   end_i,
     // One pulse per frame enqueued or discarded, to its receive context
     output logic            [NUM_STREAMS-1:0]                   retire_o,
-    // Frames with a result that are not yet enqueued or discarded
+    // Frames with a result whose last accepted copy is not yet linked, or
+    // that are not yet discarded
     output logic            [NUM_STREAMS-1:0][COMMIT_CNT_W-1:0] pending_o,
     // Enqueue; the accept mask comes exactly one cycle after the handshake
     output logic                                                enq_valid_o,
@@ -41,6 +42,9 @@ module bj_commit
     output bj_enq_req_t                                         enq_req_o,
     input  logic                                                enq_rsp_valid_i,
     input  logic            [  NUM_PORTS-1:0]                   enq_rsp_accept_i,
+    // The last accepted copy of a stored frame is linked
+    input  logic                                                link_done_i,
+    input  bj_stream_t                                          link_stream_i,
     // Discards to the buffer manager
     output logic                                                disc_valid_o,
     input  logic                                                disc_ready_i,
@@ -110,6 +114,8 @@ module bj_commit
   logic [NUM_STREAMS-1:0] ready;
   logic [NUM_STREAMS-1:0] take;
   logic [NUM_STREAMS-1:0] retire;
+  logic [NUM_STREAMS-1:0] settle;
+  logic [NUM_STREAMS-1:0] linked;
 
   // Frame choice, defined below
   logic [NUM_STREAMS-1:0] grant;
@@ -138,7 +144,8 @@ module bj_commit
       .frame_load_i(police_pop),
       .frame_slot_i(police_slot),
       .frame_res_o (frame_res),
-      .retire_i   (retire),
+      .settle_i   (settle),
+      .linked_i   (linked),
       .pending_o  (pending_o)
   );
 
@@ -534,8 +541,17 @@ module bj_commit
     end
   end
 
+  // A stored frame with an accepted copy stays pending until the queue
+  // manager has linked its last copy. A cut-through frame of the same
+  // context would otherwise overtake it.
+  logic settle_any;
+
+  assign settle_any = frame_discard || (refused && !answer_cut_q);
+
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_retire
     assign retire[s] = retire_any && outcome_stream == bj_stream_t'(s);
+    assign settle[s] = settle_any && outcome_stream == bj_stream_t'(s);
+    assign linked[s] = link_done_i && link_stream_i == bj_stream_t'(s);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

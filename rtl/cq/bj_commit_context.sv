@@ -1,6 +1,6 @@
 // Receive contexts of the commit stage. Each context queues its results and
 // end records in order and counts the frames that have a result but are not
-// yet retired. Results come in one a cycle, so the result queues of all
+// yet discarded or linked. Results come in one a cycle, so the result queues of all
 // contexts share one RAM, and each context keeps only the fields that
 // policing needs of its head result in flops, where the arbiter sees every
 // head at once. The whole result stays in its slot until the frame has left
@@ -31,7 +31,8 @@ module bj_commit_context
     input  logic                                            frame_load_i,
     input  logic        [  SLOT_ADDR_W-1:0]                 frame_slot_i,
     output bj_fwd_res_t                                     frame_res_o,
-    input  logic        [NUM_STREAMS-1:0]                   retire_i,
+    input  logic        [NUM_STREAMS-1:0]                   settle_i,
+    input  logic        [NUM_STREAMS-1:0]                   linked_i,
     output logic        [NUM_STREAMS-1:0][COMMIT_CNT_W-1:0] pending_o
 );
 
@@ -214,7 +215,8 @@ module bj_commit_context
       pending_q <= '0;
     end else begin
       for (int s = 0; s < NUM_STREAMS; s++) begin
-        pending_q[s] <= pending_q[s] + COMMIT_CNT_W'(push[s]) - COMMIT_CNT_W'(retire_i[s]);
+        pending_q[s] <= pending_q[s] + COMMIT_CNT_W'(push[s]) - COMMIT_CNT_W'(settle_i[s]) -
+            COMMIT_CNT_W'(linked_i[s]);
       end
     end
   end
@@ -227,8 +229,12 @@ module bj_commit_context
     `BJ_ASSERT(EndFifoNoOverflow, end_valid_i[s] |-> end_in_ready[s])
     `BJ_ASSERT(EndNotAheadOfFrames, 32'(end_count[s]) <= COMMIT_DEPTH)
     `BJ_ASSERT(ResCountedPending, COMMIT_CNT_W'(count_q[s]) <= pending_q[s])
-    `BJ_ASSERT(PendingBound, 32'(pending_q[s]) <= COMMIT_DEPTH)
-    `BJ_ASSERT(RetireHasPending, retire_i[s] |-> pending_q[s] != '0 || push[s])
+    // The receive credit returns at the answer, and the linker holds one
+    // frame while the next one's answer comes, so two more can be pending
+    `BJ_ASSERT(PendingBound, 32'(pending_q[s]) <= COMMIT_DEPTH + 2)
+    `BJ_ASSERT(SettleHasPending, settle_i[s] |-> pending_q[s] != '0 || push[s])
+    `BJ_ASSERT(LinkedHasPending, linked_i[s] |-> pending_q[s] != '0)
+    `BJ_ASSERT(TwoLeaveTwoPending, settle_i[s] && linked_i[s] |-> 32'(pending_q[s]) >= 2)
     `BJ_ASSERT(TakeWhenReady, take_i[s] |-> ready_o[s])
     `BJ_ASSERT(FetchOnlyQueued, fetch_q[s] |-> count_q[s] != '0)
   end

@@ -28,6 +28,9 @@ module bj_queue_manager
     input  bj_enq_req_t                                                   enq_req_i,
     output logic                                                          enq_rsp_valid_o,
     output logic        [ NUM_PORTS-1:0]                                  enq_rsp_accept_o,
+    // A pulse when a stored frame's last accepted copy is linked
+    output logic                                                          link_done_o,
+    output bj_stream_t                                                    link_stream_o,
     // Head of every queue, popped by the transmit side of its port
     output logic        [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                 head_valid_o,
     output bj_desc_t    [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                 head_desc_o,
@@ -291,6 +294,23 @@ module bj_queue_manager
     end
   end
 
+  // Last copy linked
+  logic link_done_q;
+  bj_stream_t link_stream_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_done_q   <= 1'b0;
+      link_stream_q <= '0;
+    end else begin
+      link_done_q   <= link_fire && link_last;
+      link_stream_q <= link_desc_q.stream;
+    end
+  end
+
+  assign link_done_o   = link_done_q;
+  assign link_stream_o = link_stream_q;
+
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       queue_link[q] = link_fire && link_queue == QueueW'(q);
@@ -530,5 +550,6 @@ module bj_queue_manager
   `BJ_ASSERT_KNOWN(EnqReadyKnown, enq_ready_o)
   `BJ_ASSERT_KNOWN(RspValidKnown, enq_rsp_valid_o)
   `BJ_ASSERT_KNOWN(HeadValidKnown, head_valid_o)
+  `BJ_ASSERT_KNOWN(LinkDoneKnown, link_done_o)
 
 endmodule

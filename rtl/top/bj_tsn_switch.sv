@@ -140,6 +140,8 @@ module bj_tsn_switch
   bj_enq_req_t enq_req;
   logic enq_rsp_valid;
   logic [NUM_PORTS-1:0] enq_rsp_accept;
+  logic link_done;
+  bj_stream_t link_stream;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_valid;
   bj_desc_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] head_desc;
   logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] pop;
@@ -506,6 +508,8 @@ module bj_tsn_switch
       .enq_req_o       (enq_req),
       .enq_rsp_valid_i (enq_rsp_valid),
       .enq_rsp_accept_i(enq_rsp_accept),
+      .link_done_i     (link_done),
+      .link_stream_i   (link_stream),
       .disc_valid_o    (disc_valid),
       .disc_ready_i    (disc_ready),
       .disc_req_o      (disc_req),
@@ -531,6 +535,8 @@ module bj_tsn_switch
       .enq_req_i       (enq_req),
       .enq_rsp_valid_o (enq_rsp_valid),
       .enq_rsp_accept_o(enq_rsp_accept),
+      .link_done_o     (link_done),
+      .link_stream_o   (link_stream),
       .head_valid_o    (head_valid),
       .head_desc_o     (head_desc),
       .pop_i           (pop),

@@ -20,6 +20,8 @@ module tb_commit;
   bj_enq_req_t enq_req_o;
   logic enq_rsp_valid_i;
   logic [NUM_PORTS-1:0] enq_rsp_accept_i;
+  logic link_done_i;
+  bj_stream_t link_stream_i;
   logic disc_valid_o;
   logic disc_ready_i;
   bj_disc_req_t disc_req_o;
@@ -75,6 +77,8 @@ module tb_commit;
       .enq_req_o       (enq_req_o),
       .enq_rsp_valid_i (enq_rsp_valid_i),
       .enq_rsp_accept_i(enq_rsp_accept_i),
+      .link_done_i     (link_done_i),
+      .link_stream_i   (link_stream_i),
       .disc_valid_o    (disc_valid_o),
       .disc_ready_i    (disc_ready_i),
       .disc_req_o      (disc_req_o),
@@ -129,6 +133,7 @@ module tb_commit;
   int results_sent[NUM_STREAMS];
   int ends_sent[NUM_STREAMS];
   int retired[NUM_STREAMS];
+  int settled[NUM_STREAMS];
   logic [TAG_W-1:0] next_tag[NUM_STREAMS];
 
   int checks = 0;
@@ -152,6 +157,19 @@ module tb_commit;
   int p_enq_ready = 70;
   int p_disc_ready = 70;
   int p_refuse = 25;
+
+  // Linker stand-in: accepted stored frames in order, with their copies
+  // left to link. A frame stays pending until its last copy is linked.
+  typedef struct {
+    int stream;
+    int copies;
+  } link_t;
+
+  link_t link_queue[$];
+  int linking[NUM_STREAMS];
+  int link_lag = -1;
+  int p_link = 60;
+  int link_holds = 0;
 
   // Cut-through knobs and model
   bit ct_on = 1'b0;
@@ -323,6 +341,12 @@ module tb_commit;
     check(frames[s].size() != 0, "retire without a frame");
     f = frames[s].pop_front();
     retired[s]++;
+    if (!f.cut && f.issued && f.mask != '0) begin
+      link_queue.push_back('{stream: s, copies: $countones(f.mask)});
+      linking[s]++;
+    end else begin
+      settled[s]++;
+    end
     check(f.policed, $sformatf("stream %0d tag %0h retired without a policing request", s,
                                f.res.tag));
     check(retired[s] <= results_sent[s] && retired[s] <= ends_sent[s],
@@ -432,8 +456,9 @@ module tb_commit;
     frame_t f;
     bit ok;
     if (!cand_valid || !cand_static) return 1'b0;
-    // No earlier frame of the context may be waiting
-    if (frames[cand_stream].size() == 0) return 1'b0;
+    // No earlier frame of the context may be waiting, in commit or in the
+    // linker
+    if (frames[cand_stream].size() == 0 || linking[cand_stream] != 0) return 1'b0;
     f = frames[cand_stream][0];
     if (f.res.tag != cand_tag) return 1'b0;
     ok = !last_enq_valid;
@@ -637,6 +662,13 @@ module tb_commit;
     bit cut_stat_now;
     cycle++;
 
+    // A linked frame leaves the pending count one cycle after its pulse
+    if (link_lag >= 0) begin
+      settled[link_lag]++;
+      linking[link_lag]--;
+      link_lag = -1;
+    end
+
     // Results reach the pending counts two cycles after they are driven
     if (res_lag2 >= 0) results_sent[res_lag2]++;
     res_lag2 = res_lag1;
@@ -684,12 +716,25 @@ module tb_commit;
     end
 
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      check(int'(pending_o[s]) == results_sent[s] - retired[s], $sformatf(
+      check(int'(pending_o[s]) == results_sent[s] - settled[s], $sformatf(
             "pending of stream %0d is %0d, expected %0d",
             s,
             pending_o[s],
-            results_sent[s] - retired[s]
+            results_sent[s] - settled[s]
             ));
+    end
+
+    // Linker, one copy per cycle when it moves
+    link_done_i = 1'b0;
+    link_stream_i = bj_stream_t'($urandom);
+    if (link_queue.size() != 0 && chance(p_link)) begin
+      link_queue[0].copies--;
+      if (link_queue[0].copies == 0) begin
+        link_done_i = 1'b1;
+        link_stream_i = bj_stream_t'(link_queue[0].stream);
+        link_lag = link_queue[0].stream;
+        void'(link_queue.pop_front());
+      end
     end
 
     // Discards
@@ -712,7 +757,8 @@ module tb_commit;
     end
 
     // Inputs of this cycle's decision, then its outputs once settled
-    enq_ready_i = chance(p_enq_ready);
+    // The queue manager takes no frame while it links one
+    enq_ready_i = chance(p_enq_ready) && link_queue.size() == 0;
     // A side stays idle while nothing is enqueued to it, which is the case
     // while a cut-through request waits
     for (int e = 0; e < NUM_NET_PORTS; e++) begin
@@ -744,8 +790,12 @@ module tb_commit;
       if (int'(ct_count_i[cand_stream/2].beats) == CT_CLAIM_MAX_BEATS) late_edges++;
     end else if (cand_valid && cand_static) begin
       cut_misses++;
+      if (linking[cand_stream] != 0 && frames[cand_stream].size() != 0 &&
+          frames[cand_stream][0].res.tag == cand_tag)
+        link_holds++;
       // Every other condition holds, so only the ring refuses it
       if (!cut_waiting && cand_late() && frames[cand_stream].size() != 0 &&
+          linking[cand_stream] == 0 &&
           frames[cand_stream][0].res.tag == cand_tag) begin
         bit others_ok;
         others_ok = !last_enq_valid;
@@ -837,6 +887,8 @@ module tb_commit;
     enq_ready_i = 1'b0;
     enq_rsp_valid_i = 1'b0;
     enq_rsp_accept_i = '0;
+    link_done_i = 1'b0;
+    link_stream_i = '0;
     disc_ready_i = 1'b0;
     ct_enable_i = '0;
     preempt_i = '0;
@@ -855,6 +907,8 @@ module tb_commit;
       results_sent[s] = 0;
       ends_sent[s] = 0;
       retired[s] = 0;
+      settled[s] = 0;
+      linking[s] = 0;
       next_tag[s] = TAG_W'($urandom);
     end
     rst_ni = 1'b0;
@@ -929,6 +983,8 @@ module tb_commit;
         end
       endcase
       p_refuse = phase == 2 ? 80 : 25;
+      // A slow linker in phase 9 holds stored frames pending for long
+      p_link = phase == 9 ? 15 : 60;
       p_hold = phase == 7 ? 20 : phase < 8 ? 3 : 0;
 
       // Cut-through from phase 4 on, with sparse preemptable classes and
@@ -975,6 +1031,9 @@ module tb_commit;
       check(pending_o[s] == '0, "pending not zero at idle");
     end
     check(disc_expect.size() == 0, "discards missing");
+    check(link_queue.size() == 0, "frames left in the linker");
+    check(link_holds > 20, $sformatf("only %0d cut-through candidates held by the linker",
+                                     link_holds));
     check(preempt_copies == 0, "preemptable copies left at idle");
     check(police_drops > 500 && police_yellow > 100 && yellow_enqueued > 50 && held_ready > 100,
           $sformatf(
