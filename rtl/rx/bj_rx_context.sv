@@ -587,6 +587,9 @@ module bj_rx_context
                             (alloc_cell_i))
   `BJ_ASSERT(WrOutStable, wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_req_o))
   `BJ_ASSERT(HdrOutStable, hdr_valid_o && !hdr_ready_i |=> hdr_valid_o && $stable(hdr_o))
+  // A header with none queued ahead reaches the arbiter the cycle after its second beat
+  `BJ_ASSERT(HdrIssuedNextCycle,
+             hdr_push && hdr_count == '0 |=> hdr_valid_o && hdr_o.tag == $past(hdr_in.tag))
   `BJ_ASSERT(NoReadyBeforeInit, !init_done_i |-> !rx_ready_o && !alloc_ready_o)
   `BJ_ASSERT_KNOWN(RxReadyKnown, rx_ready_o)
   `BJ_ASSERT_KNOWN(WrValidKnown, wr_valid_o)
