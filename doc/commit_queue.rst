@@ -92,10 +92,24 @@ cycle after the discard push or the answer.
    * - ``retire_o[s]``
      - one pulse per frame of stream s enqueued or discarded
    * - ``pending_o[s]``
-     - results received for stream s less frames retired, lowered in the same
-       cycle as the retire pulse
+     - results received for stream s less frames discarded, refused by every
+       queue or linked (see below)
    * - ``stat_o``
      - ``valid``, ``enqueued`` and the drop cause of that outcome
+
+The pending count of a context does not fall at the retire pulse of a
+stored frame that had a copy accepted. It falls when the queue manager
+reports that the frame's last accepted copy is linked (``link_done_i``, with
+the frame's stream in ``link_stream_i``, one cycle after the link), so a
+frame that waits in the linker still holds back a cut-through frame of its
+own context. For example, a class 6 broadcast of port 0 that waits behind
+the 16 copies of two other broadcasts keeps port 0's count at 1, and a class
+6 unicast right behind it is stored even though its egress is idle. A
+discard, a refusal by every queue and the end record of a cut-through frame
+lower the count with the retire pulse. A discard and a link of the same
+context can come in one cycle, and the count then falls by two. The receive
+credit still returns with the retire pulse, so the count can run up to two
+above ``COMMIT_DEPTH``: one frame in the linker and the next one answered.
 
 A unicast stream of good frames leaves at one per cycle. A discard that
 follows an enqueue loses one cycle.
@@ -359,7 +373,11 @@ each queue must pop its copies in sequence.
 all contexts within the adapter's credit, with receive errors, drop causes,
 random accept masks (all-zero included) and back-pressure on both outputs.
 It checks every enqueue request, discard, retire pulse, statistic and pending
-count against its own model. It also models which context may be taken in
+count against its own model. A stand-in linker takes the accepted stored
+frames in order and links their copies at random speed (slowly in one
+phase), and the model expects no cut-through while a frame of the same
+context is in it. The run fails unless more than 20 candidates were held
+back that way. It also models which context may be taken in
 each cycle (express first, round-robin in each group), and drives progress
 records around 48 beats so that cut-through frames are refused as late, or
 cut at exactly 48 beats, and checks ``ct_late_o``. Every policing request is
