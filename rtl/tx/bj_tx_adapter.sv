@@ -2,8 +2,8 @@
 // class and keeps their first two cells, and each side has its own reader,
 // fetcher and editor. A side is busy from the cycle its frame is selected
 // until the last beat is taken, but it opens for the next selection once only
-// that last beat is left in the output register. The preemptable side keeps
-// the first beat of a frame back while the hold request is high. On a network
+// that last beat is left in the output register. A side keeps the first beat
+// of a frame back while selection blocks it (closed gate, hold). On a network
 // port the express side also has a cut-through reader, which shares the
 // side's read stream and feeds the editor in place of the fetcher.
 
@@ -18,7 +18,7 @@ module bj_tx_adapter
     input  logic                             rst_ni,
     input  logic                             init_done_i,
     input  logic           [NUM_CLASSES-1:0] preempt_i,
-    input  logic                             hold_req_i,
+    input  logic           [  NUM_SIDES-1:0] first_block_i,
     input  bj_speed_e                        speed_i,
     // Cut-through claim, and the progress and stream of every express
     // receive context
@@ -98,7 +98,13 @@ module bj_tx_adapter
   logic [NUM_SIDES-1:0] need_peek;
   bj_ts_t [NUM_SIDES-1:0] head_ts;
   logic [NUM_SIDES-1:0] head_err;
-  logic [NUM_SIDES-1:0] block_first;
+  logic [NUM_SIDES-1:0] ed_valid;
+  logic [NUM_SIDES-1:0] ed_ready;
+  logic [NUM_SIDES-1:0] mac_open_q;
+  logic [NUM_SIDES-1:0] mac_shown_q;
+  logic [NUM_SIDES-1:0] offer_block;
+  logic [NUM_SIDES-1:0] ed_frame;
+  logic unused_frame;
   logic [NUM_SIDES-1:0] done;
   logic [NUM_SIDES-1:0] frame_end;
   logic [NUM_SIDES-1:0] tail;
@@ -143,9 +149,6 @@ module bj_tx_adapter
   bj_rd_req_t [NUM_SIDES-1:0] second_req;
   logic [NUM_SIDES-1:0] second_rsp_valid;
   bj_cell_row_t [NUM_SIDES-1:0] second_rsp_row;
-
-  assign block_first[SIDE_EXP] = 1'b0;
-  assign block_first[SIDE_PRE] = hold_req_i;
 
   bj_tx_stage u_stage (
       .clk_i        (clk_i),
@@ -251,17 +254,17 @@ module bj_tx_adapter
         .head_err_i   (ed_head_err[s]),
         .end_valid_i  (ed_end_valid[s]),
         .end_len_i    (ct_end_len),
-        .block_first_i(block_first[s]),
+        .block_first_i(1'b0),
         .beat_valid_i (ed_beat_valid[s]),
         .beat_ready_o (beat_ready[s]),
         .beat_i       (ed_beat[s]),
         .beat_first_i (ed_beat_first[s]),
         .beat_peek_i  (ed_beat_peek[s]),
         .need_peek_o  (need_peek[s]),
-        .tx_valid_o   (tx_valid_o[s]),
-        .tx_ready_i   (tx_ready_i[s]),
+        .tx_valid_o   (ed_valid[s]),
+        .tx_ready_i   (ed_ready[s]),
         .tx_beat_o    (tx_beat_o[s]),
-        .frame_o      (tx_first_o[s]),
+        .frame_o      (ed_frame[s]),
         .done_o       (done[s]),
         .end_o        (frame_end[s]),
         .tail_o       (tail[s]),
@@ -303,11 +306,30 @@ module bj_tx_adapter
     assign ed_head_err[s] = ct_sel[s] ? ct_end_stomp : head_err[s];
     assign ed_end_valid[s] = ct_sel[s] && ct_end_valid && s == SIDE_EXP;
 
+    // First beat at the MAC. We track the frame from the output handshakes
+    // rather than from the editor's first flag, so the block holds for
+    // whatever beat the MAC would see as a new frame. A beat once shown stays.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mac_open_q[s]  <= 1'b0;
+        mac_shown_q[s] <= 1'b0;
+      end else begin
+        mac_shown_q[s] <= tx_valid_o[s] && !tx_ready_i[s];
+        if (tx_valid_o[s] && tx_ready_i[s]) mac_open_q[s] <= !tx_beat_o[s].last;
+      end
+    end
+
+    assign offer_block[s] = !mac_open_q[s] && !mac_shown_q[s] && first_block_i[s];
+    assign tx_valid_o[s] = ed_valid[s] && !offer_block[s];
+    assign ed_ready[s] = tx_ready_i[s] && !offer_block[s];
+    assign tx_first_o[s] = tx_valid_o[s] && !mac_open_q[s] && !mac_shown_q[s];
+
     assign open_o[s] = !busy_q[s] || tail[s];
 
     `BJ_ASSERT(AdapterStartOpen, start_i[s] |-> open_o[s])
     `BJ_ASSERT(AdapterTailBusy, tail[s] |-> busy_q[s])
     `BJ_ASSERT(AdapterDoneBusy, done[s] |-> busy_q[s])
+    `BJ_ASSERT(AdapterNoFirstUnderBlock, tx_first_o[s] |-> !first_block_i[s])
   end
 
   // A side is urgent only while its frame is in flight. A side can still be
@@ -316,6 +338,9 @@ module bj_tx_adapter
   // express frame starts, because the MAC goes on taking its beats until it
   // preempts the frame, so both sides of a port can be urgent for a while.
   assign side_flag = side_urgent & flight_q;
+
+  // The editor's first flag counts a beat the adapter still blocks
+  assign unused_frame = ^ed_frame;
 
   // Each stream carries its own side's requests and, when it has nothing of
   // its own or only a read that is not urgent, the other side's second frame
@@ -470,7 +495,6 @@ module bj_tx_adapter
       && !tx_first_o[SIDE_EXP];
 
   `BJ_ASSERT(AdapterFramePulse, tx_first_o[SIDE_EXP] |-> tx_valid_o[SIDE_EXP] && exp_pending_q)
-  `BJ_ASSERT(AdapterNoPreOfferUnderHold, tx_first_o[SIDE_PRE] |-> !hold_req_i)
   `BJ_ASSERT(AdapterFlightBusy, (flight_q & ~busy_q) == '0)
   `BJ_ASSERT(AdapterPendingBusy, exp_pending_q |-> busy_q[SIDE_EXP])
   `BJ_ASSERT(AdapterCutExpress, !cut_start[SIDE_PRE])

@@ -61,6 +61,7 @@ module bj_tx_port
   logic [NUM_SIDES-1:0] start;
   bj_class_t [NUM_SIDES-1:0] start_class;
   logic [NUM_SIDES-1:0] tx_first;
+  logic [NUM_SIDES-1:0] first_block;
   logic exp_eligible;
   logic exp_pending;
   logic hold_req;
@@ -177,7 +178,8 @@ module bj_tx_port
       .prev_class_i    (prev_class),
       .start_o         (start),
       .start_class_o   (start_class),
-      .exp_eligible_o  (exp_eligible)
+      .exp_eligible_o  (exp_eligible),
+      .first_block_o   (first_block)
   );
 
   bj_tx_adapter #(
@@ -187,7 +189,7 @@ module bj_tx_port
       .rst_ni        (rst_ni),
       .init_done_i   (init_done_i),
       .preempt_i     (cfg_i.preempt),
-      .hold_req_i    (hold_req),
+      .first_block_i (first_block),
       .speed_i       (cfg_i.speed),
       .ct_claim_i    (ct_claim_i),
       .ct_prog_i     (ct_prog_i),

@@ -3,7 +3,10 @@
 // the shaper and length-aware gating, and only while the side is open, which
 // is idle or down to the last beat of its frame. The preemptable side also
 // waits out the hold request. While preemption is inactive the two sides take
-// turns as one transmitter, express first.
+// turns as one transmitter, express first. A selected frame's first beat is
+// checked again at the MAC, where it waits while its gate is closed, while a
+// hold is requested (preemptable side) or while length-aware gating applies
+// and it did not fit at selection.
 
 `include "bj_assert.svh"
 
@@ -33,7 +36,8 @@ module bj_tx_select
     input  bj_class_t [  NUM_SIDES-1:0] prev_class_i,
     output logic      [  NUM_SIDES-1:0] start_o,
     output bj_class_t [  NUM_SIDES-1:0] start_class_o,
-    output logic                        exp_eligible_o
+    output logic                        exp_eligible_o,
+    output logic      [  NUM_SIDES-1:0] first_block_o
 );
 
   logic sw_hold_q;
@@ -42,6 +46,7 @@ module bj_tx_select
   logic [NUM_SIDES-1:0][NUM_CLASSES-1:0] eligible;
   logic [NUM_SIDES-1:0] side_open;
   logic [NUM_SIDES-1:0] lag_off;
+  logic [NUM_SIDES-1:0] fit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -96,6 +101,24 @@ module bj_tx_select
 
   // An express frame counts as eligible only once the side is idle
   assign exp_eligible_o = |eligible[SIDE_EXP] && !busy_i[SIDE_EXP];
+
+  // First beat check. The fit of a started frame is kept from its selection,
+  // because the class's fit already describes the next front entry by the
+  // time the first beat is ready. Preemption going inactive after the
+  // selection of an unchecked frame then blocks it unless it fitted anyway.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fit_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (start_o[s]) fit_q[s] <= fit_i[start_class_o[s]];
+      end
+    end
+  end
+
+  assign first_block_o[SIDE_EXP] = !gate_open_i[busy_class_i[SIDE_EXP]] || !fit_q[SIDE_EXP];
+  assign first_block_o[SIDE_PRE] = hold_req || !gate_open_i[busy_class_i[SIDE_PRE]]
+      || !(fit_q[SIDE_PRE] || active_q);
 
   `BJ_ASSERT(SelNoPreStartUnderHold, start_o[SIDE_PRE] |-> !hold_req)
   `BJ_ASSERT(SelStartOpen, (start_o & ~open_i) == '0)
