@@ -1063,8 +1063,16 @@ cycle, so the schedule's hold edges reach ``hold_req_o`` in the cycle they
 happen. While ``hold_req_o`` is high the preemptable side starts no frame,
 whatever the source of the hold. A preemptable frame selected just before the
 hold rose keeps its first beat back until ``hold_req_o`` falls, and it is
-offered in the cycle ``hold_req_o`` is low again. A frame already on the
-preemptable side goes on, because cutting it is the MAC merge sublayer's job.
+offered in the cycle ``hold_req_o`` is low again if its gate is open then. A
+frame already on the preemptable side goes on, because cutting it is the MAC
+merge sublayer's job.
+
+The first beat of a frame, on either side, is offered only in a cycle in
+which the gate of its class is open and, when length-aware gating applies to
+its side in that cycle, only if the frame passed the check at its selection.
+A preemptable frame selected while preemption was active and offered after it
+went inactive must therefore have fitted at its selection. A first beat that
+fails these waits, for a closed gate until the gate opens again.
 
 Length-aware gating
 ~~~~~~~~~~~~~~~~~~~

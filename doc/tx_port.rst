@@ -58,11 +58,52 @@ until the engine is connected, and port 8 keeps that for good.
 
 ``hold_req_o`` is ``sw_hold_q | port_gate_i.hold``. The software hold keeps
 its one-cycle register, and the schedule's hold is ORed in after it because
-the engine already places its own edges. Since the schedule's hold can rise in
-any cycle, a preemptable frame selected a few cycles earlier may already be in
-the editor. Its first beat then waits in the output register with ``tvalid``
-held low (``out_blocked`` in ``bj_tx_editor``) and is offered in the first
-cycle the hold is low again. Once offered, a beat is never taken back.
+the engine already places its own edges.
+
+A frame's first beat reaches the MAC 4 cycles after its selection, and in
+that time the schedule's hold can rise, the gate can close or preemption can
+go inactive. So the first beat is checked a second time where the MAC sees
+it. Selection drives ``first_block_o`` for each side from the class of the
+side's frame (``busy_class_i``), and the first beat waits while it is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Side
+     - The first beat waits while
+   * - Express
+     - The gate of its class is closed, or the frame did not fit at its
+       selection
+   * - Preemptable
+     - ``hold_req_o`` is high, the gate of its class is closed, or the
+       registered ``preempt_active_i`` is low and the frame did not fit at its
+       selection
+
+The fit is the one seen at selection (``fit_q`` in ``bj_tx_select``). We
+can't use the class's current fit, because by the time the first beat is
+ready it describes the class's next front entry. A preemptable frame selected
+while preemption was active skipped the length check, but its fit was still
+computed, so when preemption goes inactive before the first beat, the beat is
+offered only if the frame fitted.
+
+The adapter applies the block at its stream outputs. It follows each side's
+frames from the output handshakes, as the MAC does. While no frame is open on
+the side (the last beat taken was a last beat) and no beat is on show,
+``first_block_o`` forces ``tvalid`` low and keeps ``tready`` from the editor,
+so the beat waits in the editor's output register. Once offered, a beat is
+never taken back. Tracking the frame from the handshakes makes the block
+cover whatever beat the MAC would take as the start of a frame, and the
+editor's own ``block_first_i`` is tied low.
+
+A blocked frame stays selected and in flight until its first beat goes, so
+a closed gate keeps it back until the gate opens again. With preemption
+inactive the other side waits as well. For a frame that passed length-aware
+gating this does not happen with a regular schedule, because the fit keeps
+32 ns in hand, about 10 cycles against the 4 to the first beat. It happens
+when a hold or a status change keeps a preemptable frame past its gate's
+close, and when a list swap or a time step moves a close forward. A frame
+kept back by a hold is therefore offered in the cycle the hold falls only if
+its gate is open then.
 
 While the registered ``preempt_active_i`` is low, a side selects only when the
 other side has nothing in flight. In flight (``flight_q`` in the adapter)
@@ -380,9 +421,8 @@ the first 4 of them XORed with the state.
 
 The FCS stage puts the registered FCS after the body in the last beat. When
 the body ends past octet 12 of the beat the FCS spills into one more beat.
-The first beat of a preemptable frame is kept in this stage with ``tvalid``
-low while ``hold_req_o`` is high, so that no preemptable frame starts under a
-hold.
+A first beat that selection blocks (see "Gates and hold") waits in this
+stage with ``tvalid`` low.
 
 ``tuser`` is set on the last beat when the head row has ``err`` set. The FCS
 of a stored frame is not inverted, but that of a stomped cut-through frame is
