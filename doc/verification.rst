@@ -1464,6 +1464,17 @@ when CI stopped them two hours later.
        exactly when its front entry has not changed in the last three cycles.
        The harness lets a front entry change only in the cycle after
        ``bj_tx_port`` flags it, and takes lengths up to 9,216 octets.
+   * - ``tx_hold``
+     - ``bj_tx_adapter`` of network port 0 and its ``bj_tx_select``, with
+       ``BJ_FORMAL`` (2 classes, 32 cells), every input free
+     - No new preemptable frame offers its first ``tvalid`` while
+       ``hold_req_o`` is high.
+   * - ``tx_gate``
+     - Same harness
+     - A new frame on either side offers its first ``tvalid`` only while the
+       gate of the class last selected on that side is open. An express
+       frame, and a preemptable frame while the registered preemption status
+       is inactive, must also have fitted at its selection.
    * - ``queue_manager``
      - ``bj_queue_manager`` with ``BJ_FORMAL`` (2 ports, 2 classes, 16
        descriptor entries, so the pool is dry at 12 queued copies), free
@@ -1551,9 +1562,8 @@ Together ``tx_select`` and ``tx_lag`` give requirement (3) at selection: the
 select proof takes ``fresh`` and ``fit`` as free inputs and shows a start
 needs both, and the lag proof shows what they mean. ``tx_lag`` takes about
 a minute on a loaded machine (16 s of CPU time), the other new jobs a few
-seconds. As jobs, the hold and the gate are proved at selection only. The
-same rules at the stream outputs have a harness of the whole port, which does
-not decide yet (see "Hold, gate and express bound at the stream outputs"
+seconds. The same rules at the stream outputs are ``tx_hold`` and
+``tx_gate`` (see "Hold, gate and express bound at the stream outputs"
 below).
 
 The gate engine's cycle-boundary rule is stated by ``bj_gate_assert_cycle``
@@ -1857,110 +1867,101 @@ Hold, gate and express bound at the stream outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The requirements state the hold, the gate and the express bound as what the
-MAC sees, so ``dv/formal/bj_fv_tx_port.sv`` takes ``bj_tx_port`` as built
-(network port 0 with ``BJ_FORMAL``, so 2 classes and 32 cells) and watches
-only its ports. As in the checker, a beat is the first of a frame when the
-last beat handshake on its side was of a last beat, and the frame starts in
-the cycle that beat's ``tvalid`` rises. A define selects the property.
+MAC sees. ``dv/formal/bj_fv_tx_adapter.sv`` takes ``bj_tx_adapter`` as built
+(network port 0 with ``BJ_FORMAL``, so 2 classes and 32 cells) together with
+``bj_tx_select``, wired as in ``bj_tx_port``, and watches the adapter's stream
+outputs. As in the checker, a beat is the first of a frame when the last beat
+handshake on its side was of a last beat, and the frame starts in the cycle
+that beat's ``tvalid`` rises. A define selects the property. The gate state,
+the shaper's answer, ``fresh`` and ``fit``, the holds, the preemption status,
+the queue heads, the read answers, the cut-through inputs and the MAC's
+``tready`` are all free for the hold and the gate, and the only constraint
+is a reset in the first cycle.
+
+The design makes both rules hold at the outputs directly. Selection names,
+per side, whether a first beat may go in the current cycle, and the adapter
+keeps ``tvalid`` low while the side has no frame open at its outputs (see
+"Gates and hold" in ``doc/tx_port.rst``). The harness keeps its own record
+of the open frame, of the class and fit at each side's last selection and of
+the registered preemption status, and asserts that each equals the units'
+own register. With these, k-induction proves both jobs at step 15 or
+earlier. The depth of 16 is there for the base case, which must reach a
+first beat to show a planted fault. ``make formal-tx_hold`` took 5 min 54 s
+of wall time at a load average of about 19 (1 min 10 s of CPU time).
+
+Both rules now hold for every frame. The two cases the earlier port harness
+had to leave out, a preemptable frame kept back by a hold past its gate's
+close and one selected while preemption was active whose first beat came
+after it went inactive, are blocked at the first beat. The fit is the one
+seen at selection, because the class's fit moves on to its next front entry,
+and how that fit relates to the time to close is the ``tx_lag`` proof.
+
+The express bound on the same harness (``BJ_FV_EXPRESS``) adds the
+environment of the earlier port harness: settings held from reset, stored
+frames of one length per class (64 to 1,024 octets) with consistent
+descriptors and rows, every read answered exactly ``RD_LAT`` cycles after its
+handshake, and no cut-through. Because an express first beat now also waits
+for its gate, the harness assumes that a gate that passes a class's frame
+(``gate_open``, ``fresh`` and ``fit`` together) stays open for the next 9
+cycles. The fit keeps 32 ns and at least a 64-octet frame's wire time in
+hand, which is more than 9 cycles. This job does not decide, so it is not a
+job of ``make formal``. ABC's PDR and k-induction with bitwuzla ran side by
+side for about 35 minutes at a load average near 18, PDR reaching frame 16,
+and neither decided it. A bounded run (``dv/formal/bounded/tx_express.sby``, ``smtbmc
+yices``) is the only check of the bound on the adapter as built, and its
+reach is given below. The bound is proved in full by the three jobs that
+meet at the start of the express side (``tx_express_select``, ``tx_stage``
+and ``tx_express``). They model the few adapter lines that form
+``exp_eligible_o`` and a side's open state, and they end at the editor's
+output, so they do not cover the gate block. With the assumption above the
+block never holds an express first beat back, and when a gate does close
+early (a list swap or a time step), ``PortExpressBound`` in
+``bj_tx_assert_express`` leaves that wait out.
+
+Each property fails on a planted fault in a copy (``make mutants``, rows
+M240 to M249 of ``dv/mutants/mutants.tsv``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Define
-     - Property
-     - Environment beyond the common one
-   * - ``BJ_FV_HOLD``
-     - No preemptable frame starts while ``hold_req_o`` is high.
-     - None
-   * - ``BJ_FV_GATE``
-     - An express frame, and a preemptable frame while preemption has been
-       inactive for 12 cycles, starts only while the gate of its class is
-       open. A preemptable frame that starts in the cycle after a hold is
-       left out.
-     - Each side carries one class. The MAC takes every offered beat within
-       3 cycles. A gate is open exactly while its time to close is above 0,
-       and an open gate's time to close falls by at most 4 ns a cycle.
-   * - ``BJ_FV_EXPRESS``
-     - An express frame starts within 8 cycles of the first cycle of
-       ``exp_eligible_o``, counted as ``bj_tx_assert_express`` counts, and
-       never without such a cycle.
-     - None
-
-The common environment constrains only the port's inputs. Each class sends
-frames of one length, chosen freely at reset from 64 to 1,024 octets, with
-every edit, yellow marking and timestamp request. A frame's cells are
-numbered by its class and its index in the frame, so the read model can
-answer any read with a row that fits the frame (next pointers, first and last
-flags, octet count), and the payload is free. The model answers every read
-exactly ``RD_LAT`` cycles after its handshake, and ``rd_ready`` is free. The
-hold from software and from the schedule, the gate state, the preemption
-status and the MAC's ``tready`` are free. ``PORT_PREEMPT`` and the speed are
-free but held from reset, the shaper is off, and there are no cut-through
-claims or cut-through descriptors, so cut-through frames are out of all three
-properties.
-
-None of the three is decided yet, so none is a job of ``make formal``, and
-the selection-level jobs above stay: ``tx_select`` and ``tx_lag`` for the
-hold and the gate, and ``tx_express_select``, ``tx_stage`` and ``tx_express``
-for the express bound. On the shared machine (load about 45) ABC's PDR ran
-for 30 minutes on the gate and the express bound and on the hold with frames
-of at most 128 octets (``BJ_FV_SHORT``), and for 15 minutes on the hold
-itself. It reached frames 11 to 15 with thousands of clauses per frame and
-had decided none of them. With bitwuzla at depth 12, the induction step of
-k-induction on the hold had not finished after 15 minutes. The harness states
-nothing about the units inside, so k-induction would need invariants. An
-editor halfway through a frame that the MAC's view has already ended is
-unreachable, for example, but such a state can last as long as ``tready``
-stays low. The invariants would be those of ``tx_express`` and ``tx_stage``
-and more, and they would name the internals of the reader, fetcher and
-editor, which are being reworked. The bounded runs are ``dv/formal/bounded/tx_port_hold.sby``,
-``tx_port_gate.sby`` and ``tx_port_express.sby`` (``smtbmc yices``, not part
-of ``make formal``). They found no counterexample in the first 24 cycles
-after reset for the express bound and for the hold (12 and 14 minutes of CPU
-time, 21 and 22 minutes on the clock) and in the first 23 for the gate, which
-was stopped by its 40-minute limit in its 24th step.
-
-Each property fails on a planted fault in an edited copy of the RTL, in a
-bounded run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Property
+   * - Row
      - Fault in the copy
-     - Result
-   * - ``BJ_FV_HOLD``
-     - ``bj_tx_adapter`` no longer keeps the preemptable first beat back
-       (``block_first`` tied low)
-     - Fails at step 12 (32 s of CPU time)
-   * - ``BJ_FV_GATE``
-     - ``bj_tx_select`` no longer applies length-aware gating to the express
-       side
-     - Fails at step 12 on the express gate (35 s of CPU time)
-   * - ``BJ_FV_EXPRESS``
-     - ``bj_tx_select`` makes the express side wait out the hold as well
-     - Fails at step 16 on the bound (53 s of CPU time)
+     - Caught by
+   * - M240
+     - Selection drops the hold from the preemptable block
+     - ``tx_hold``
+   * - M241
+     - The adapter never blocks a first beat
+     - ``tb_tx_port`` (``AdapterNoFirstUnderBlock``)
+   * - M242
+     - ``tvalid`` ignores the block
+     - ``tx_hold``
+   * - M243
+     - A beat taken in its cycle still counts as shown
+     - ``tx_hold``
+   * - M244
+     - A side never closes its open frame
+     - ``tx_gate``
+   * - M245
+     - The express block drops the gate
+     - ``tx_gate``
+   * - M246
+     - The preemptable block drops the gate and the fit
+     - ``tx_gate``
+   * - M247
+     - The express block reads the other side's class
+     - ``tx_gate``
+   * - M248
+     - The preemptable block drops the fit
+     - ``tx_gate``
+   * - M249
+     - The kept fit is taken from the side's old class
+     - ``tx_gate``
 
-Two cases of the gate rule fail on the design as built, and the property
-leaves them out. Both follow from ``doc/interface.rst`` (sections "Gates and
-hold" and "Length-aware gating"). Without the exception for preemption, a
-bounded run fails at step 12. Preemption is active, and a preemptable frame of
-class 0 is selected at step 8 with 3 ns left to its gate's close, because the
-preemptable side skips length-aware gating while preemption is active.
-Preemption goes inactive in the same cycle, and the frame's first beat is
-offered at step 12 with the gate closed. With preemption still active the
-same start is left to the MAC merge sublayer, which preempts the frame at the
-next hold. A preemptable frame kept back by a hold is offered in the cycle the
-hold falls, whatever its gate shows by then. Without the exception for the
-hold, a bounded run fails at step 20. A preemptable frame selected at step 8,
-while preemption was still sampled active, is kept back by a hold from step
-12 to 19 and offered at step 20 with its gate closed.
-
-The concurrent checks of ``bj_tx_assert_express`` state the same three
-properties for simulation at full size, with the same exceptions for the
-gate. With ``block_first`` tied low in a copy, ``tb_tx_port`` fails on
-``PortNoPreFirstUnderHold`` (together with the older
-``PortNoPreStartUnderHold`` and ``AdapterNoPreOfferUnderHold``).
+The concurrent checks of ``bj_tx_assert_express`` state the same properties
+for simulation at full size. ``PortNoPreFirstUnderHold`` and
+``PortFirstOnOpenGate`` (per side) hold for every first beat, cut-through
+frames included, and the adapter asserts ``AdapterNoFirstUnderBlock``.
 
 Coverage
 --------

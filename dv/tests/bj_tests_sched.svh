@@ -232,23 +232,30 @@ function longint wire_ns(int p, int octets);
   return ((octets + WIRE_OVERHEAD) * 8 * 1000 + mbps - 1) / mbps;
 endfunction
 
-// A preemptable start at b with hold_req_o high in one of the 4 cycles before it was selected
-// just before a hold rose and kept back. It must come in the cycle the hold falls, and its
-// selection must fit before the rise r, in one of the cycles r - 4 to r - 1 with the hold low
-// and the gate open.
+// A preemptable start at b with hold_req_o high or its gate closed in one of the 4 cycles
+// before it was selected earlier and kept back, because a first beat waits for both. It must
+// come in the cycle the wait ends, and its selection must fit before the wait's start r, in
+// one of the cycles r - 4 to r - 1 with the hold low and the gate open.
+function bit waiting_at(int p, int tclass, longint t);
+  return gates.hold_at[p][t] || !gates.states_at[p][t][tclass];
+endfunction
+
 function bit kept_back(int p, int tclass, bj_tx_start st);
   longint rise;
   bit held;
   bit could_select;
   held = 0;
   for (longint t = st.t_start - SELECT_TO_BEAT; t < st.t_start; t++)
-    if (gates.hold_at[p][t]) held = 1;
+    if (waiting_at(p, tclass, t)) held = 1;
   if (!held) return 0;
-  check(gates.hold_at[p][st.t_start-1], $sformatf(
-        "port %0d class %0d frame kept back by a hold started at cycle %0d, not in the cycle the hold fell",
+  check(waiting_at(p, tclass, st.t_start - 1), $sformatf(
+        "port %0d class %0d frame kept back by a hold or its gate started at cycle %0d, not in the cycle the wait ended",
         p, tclass, st.t_start));
+  check(gates.states_at[p][st.t_start][tclass], $sformatf(
+        "port %0d class %0d frame kept back started at cycle %0d with its gate closed", p, tclass,
+        st.t_start));
   rise = st.t_start - 1;
-  while (gates.hold_at[p].exists(rise - 1) && gates.hold_at[p][rise-1]) rise--;
+  while (gates.hold_at[p].exists(rise - 1) && waiting_at(p, tclass, rise - 1)) rise--;
   could_select = 0;
   for (longint t = rise - SELECT_TO_BEAT; t < rise; t++)
     if (gates.hold_at[p].exists(t) && !gates.hold_at[p][t] && gates.states_at[p][t][tclass])
@@ -328,7 +335,7 @@ task check_starts(int p, longint start_at, longint stop_at, output int exact, ou
         for (longint u = t; u <= t + SELECT_TO_BEAT; u++) if (gates.hold_at[p][u]) held = 1;
         if (held) continue;
         for (longint u = first.t_start - SELECT_TO_BEAT; u < first.t_start; u++)
-          if (gates.hold_at[p][u]) held = 1;
+          if (waiting_at(p, tclass, u)) held = 1;
         if (held) continue;
       end
       check(first.t_start == t + latency, $sformatf(

@@ -206,11 +206,11 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   copy is linked. `ct_order_linker` drives that case and passes, so its
   alignment may not reach the window. The fix went with the arbiter change
   above and is not in this tree.
-- At the MAC, a preemptable frame can start on a closed gate when a hold kept
-  its first beat back past the close, or when preemption was active at its
-  selection and went inactive before its first beat. The transmit port
-  harness found both, and the output checks of `bj_tx_assert_express` leave
-  these two cases out. The design is not changed.
+- The express bound is proved in full only up to the editor's output, by
+  harnesses that model the adapter lines forming `exp_eligible_o`. The same
+  bound stated on `bj_tx_adapter` as built is checked by a bounded run only,
+  because PDR does not decide it. The hold and the gate are proved on the
+  adapter as built.
 - Express isolation at commit is strict: express contexts always go first,
   so a sustained express overload can hold preemptable frames at commit
   without bound.
@@ -260,15 +260,15 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   formal size (`cell_alloc`, `cell_free` and `cell_discard`, which meet at
   the free lists), queue order and no loss with the express descriptor
   reserve (`queue_free` and `queue_order`, frame thresholds of 6 or below,
-  the low 2 tag bits compared), and the express bound at the express side's
-  frame start for stored frames (`tx_express_select`, `tx_stage` and
-  `tx_express`, whose harnesses copy the adapter lines that form the
-  eligibility). Hold, gate and the express bound also have a harness of the
-  whole transmit port at its stream outputs (`dv/formal/bj_fv_tx_port.sv`),
-  which PDR has not decided in 30 minutes, so as proofs they stay at
-  selection and at the express side's frame start. Bounded runs of it reach
-  23 and 24 cycles without a counterexample and fail on a planted fault
-  each (`dv/formal/bounded/`), and `bj_tx_assert_express` checks all three
+  the low 2 tag bits compared), no preemptable first beat under hold and no
+  first beat on a closed gate at the transmit adapter's stream outputs
+  (`tx_hold` and `tx_gate`, on `bj_tx_adapter` as built with its
+  selection), and the express bound at the express side's frame start for
+  stored frames (`tx_express_select`, `tx_stage` and `tx_express`, whose
+  harnesses copy the adapter lines that form the eligibility). The express
+  bound on the adapter as built has a bounded run only
+  (`dv/formal/bounded/tx_express.sby`), and `bj_tx_assert_express` checks
+  all three rules
   at the outputs in simulation. The gate engine's cycle-boundary rule is
   checked in simulation by `bj_gate_assert_cycle` in every walker; its
   harness (`dv/formal/bj_fv_gate_cycle.sv`, no job) on the narrowed walker
