@@ -319,15 +319,16 @@ case in the test plan (``doc/verification.rst``).
      - major
      - The express bound harnesses copy adapter lines, and hold and the
        gate are proved at selection only, not at what the MAC sees.
-     - A harness of the whole transmit port states hold, gate and the
-       express bound at its stream outputs. PDR does not decide it, so the
-       proofs stay at selection and at the express side's frame start. The
-       same properties are checked at the outputs in simulation. The harness
-       showed that a preemptable frame can start on a closed gate when a
-       hold kept it back or when preemption was active at its selection.
-     - ``dv/formal/bounded/tx_port_*.sby`` (23 to 24 cycles, each failing on
-       a planted fault), ``bj_tx_assert_express`` in ``tb_tx_port`` and the
-       top-level tests
+     - A first beat now waits at the adapter's outputs while selection
+       blocks it: the hold (preemptable side), a closed gate, or a frame
+       under length-aware gating that did not fit at its selection. Hold and
+       gate are proved on ``bj_tx_adapter`` as built with its selection. The
+       express bound on the same harness does not decide and has a bounded
+       run, and its full proof stays with the three harnesses that model
+       the adapter lines.
+     - ``tx_hold`` and ``tx_gate`` (planted faults M240 to M249),
+       ``dv/formal/bounded/tx_express.sby``, ``bj_tx_assert_express`` in
+       ``tb_tx_port`` and the top-level tests
    * - CR18
      - major
      - Under a preemptable storm, preemptable copies can take the whole

@@ -1884,10 +1884,12 @@ keeps ``tvalid`` low while the side has no frame open at its outputs (see
 "Gates and hold" in ``doc/tx_port.rst``). The harness keeps its own record
 of the open frame, of the class and fit at each side's last selection and of
 the registered preemption status, and asserts that each equals the units'
-own register. With these, k-induction proves both jobs at step 15 or
-earlier. The depth of 16 is there for the base case, which must reach a
+own register. With these the induction step succeeds within its first two
+cycles. The depth of 16 is there for the base case, which must reach a
 first beat to show a planted fault. ``make formal-tx_hold`` took 5 min 54 s
-of wall time at a load average of about 19 (1 min 10 s of CPU time).
+of wall time at a load average of about 19 (1 min 10 s of CPU time), and
+``make formal-tx_gate`` 13 min 23 s at a load average near 30 (1 min 42 s of
+CPU time).
 
 Both rules now hold for every frame. The two cases the earlier port harness
 had to leave out, a preemptable frame kept back by a hold past its gate's
@@ -1908,8 +1910,10 @@ hand, which is more than 9 cycles. This job does not decide, so it is not a
 job of ``make formal``. ABC's PDR and k-induction with bitwuzla ran side by
 side for about 35 minutes at a load average near 18, PDR reaching frame 16,
 and neither decided it. A bounded run (``dv/formal/bounded/tx_express.sby``, ``smtbmc
-yices``) is the only check of the bound on the adapter as built, and its
-reach is given below. The bound is proved in full by the three jobs that
+yices``) is the only check of the bound on the adapter as built. It found
+no counterexample in the first 20 cycles after reset (17 min 36 s of wall
+time at a load average near 20). It has not been run against a planted
+fault. The bound is proved in full by the three jobs that
 meet at the start of the express side (``tx_express_select``, ``tx_stage``
 and ``tx_express``). They model the few adapter lines that form
 ``exp_eligible_o`` and a side's open state, and they end at the editor's
