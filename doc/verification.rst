@@ -1885,11 +1885,12 @@ keeps ``tvalid`` low while the side has no frame open at its outputs (see
 of the open frame, of the class and fit at each side's last selection and of
 the registered preemption status, and asserts that each equals the units'
 own register. With these the induction step succeeds within its first two
-cycles. The depth of 16 is there for the base case, which must reach a
-first beat to show a planted fault. ``make formal-tx_hold`` took 5 min 54 s
-of wall time at a load average of about 19 (1 min 10 s of CPU time), and
-``make formal-tx_gate`` 13 min 23 s at a load average near 30 (1 min 42 s of
-CPU time).
+cycles. Both jobs run k-induction with yices at depth 12, because the base
+case must reach a first beat (step 11 at the earliest) to show a planted
+fault, and bitwuzla took over 20 minutes for that step where yices took
+about a minute. ``make formal-tx_hold`` took 3 min 7 s and ``make
+formal-tx_gate`` 3 min 17 s of wall time, side by side at a load average
+near 30.
 
 Both rules now hold for every frame. The two cases the earlier port harness
 had to leave out, a preemptable frame kept back by a hold past its gate's
@@ -1922,8 +1923,10 @@ block never holds an express first beat back, and when a gate does close
 early (a list swap or a time step), ``PortExpressBound`` in
 ``bj_tx_assert_express`` leaves that wait out.
 
-Each property fails on a planted fault in a copy (``make mutants``, rows
-M240 to M249 of ``dv/mutants/mutants.tsv``).
+Rows M240 to M249 of ``dv/mutants/mutants.tsv`` plant faults in the block.
+M240 (``tx_hold``), M245 and M248 (``tx_gate``) were run against the jobs
+and fail them, and M241 fails ``tb_tx_port``. A bounded run with M244 failed
+``tx_gate`` at step 8. The other rows have not been run yet.
 
 .. list-table::
    :header-rows: 1

@@ -1,9 +1,9 @@
 [options]
 mode prove
-depth 16
+depth 12
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -DBJ_FORMAL -DBJ_FV_GATE --top bj_fv_tx_adapter bj_pkg.sv bj_crc_pkg.sv bj_ram_tp.sv bj_fifo.sv bj_tx_select.sv bj_tx_stage.sv bj_tx_row_fifo.sv bj_tx_reader.sv bj_tx_fetch.sv bj_tx_editor.sv bj_tx_ct_rdmux.sv bj_tx_ct_reader.sv bj_tx_adapter.sv bj_fv_tx_adapter.sv -I .
