@@ -63,7 +63,7 @@ module bj_gate_hold
   logic [EntryW-1:0] advance_load_row;
   logic advance_load_bank;
   logic [EntryW-1:0] advance_nxt_row;
-  logic [INTERVAL_W+1:0] advance_late;
+  bj_slot_t advance_start_time;
   bj_advance_row_t advance_next;
   bj_advance_row_t advance_ready;
   bj_advance_row_t advance_swap_row;
@@ -125,7 +125,7 @@ module bj_gate_hold
       .skip_next_o     (advance_skip),
       .load_row_o      (advance_load_row),
       .load_bank_o     (advance_load_bank),
-      .late_o          (advance_late),
+      .start_o         (advance_start_time),
       .nxt_row_o       (advance_nxt_row),
       .fetch_o         (advance_fetch)
   );

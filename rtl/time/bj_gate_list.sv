@@ -148,7 +148,7 @@ module bj_gate_list
   logic [EntryW-1:0] main_load_row;
   logic main_load_bank;
   logic main_skip;
-  logic [INTERVAL_W+1:0] main_late;
+  bj_slot_t main_start_time;
   logic [EntryW-1:0] main_nxt_row;
   logic main_fetch;
   logic [1:0][EntryW-1:0] walk_rdata;
@@ -486,7 +486,7 @@ module bj_gate_list
       .skip_next_o     (main_skip),
       .load_row_o      (main_load_row),
       .load_bank_o     (main_load_bank),
-      .late_o          (main_late),
+      .start_o         (main_start_time),
       .nxt_row_o       (main_nxt_row),
       .fetch_o         (main_fetch)
   );
@@ -595,18 +595,18 @@ module bj_gate_list
     bj_gate_ttc u_ttc (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .ahead_i     (ahead_i),
-        .inc_i       (inc_i),
+        .ahead_i     (ahead_slot),
         .enable_i    (enable_q),
         .clear_i     (walker_stop),
         .fire_i      (main_fire),
         .fire_start_i(main_fire_start),
         .fire_new_i  (main_swap && !self_pend_q),
-        .late_i      (main_late),
+        .start_i     (main_start_time),
         .fetch_i     (main_fetch),
         .fetch_row_i (fetch_row),
         .swap_valid_i(pend_visible),
-        .cct_i       (cct_q),
+        .swap_near_i (cct_near_q),
+        .cct_i       (cct_slot),
         .swap_never_i(first_never),
         .swap_close_i(first_close),
         .open_d_i    (state_d),

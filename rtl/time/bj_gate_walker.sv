@@ -16,8 +16,7 @@ module bj_gate_walker
     parameter int ENTRIES = GCL_ENTRIES,
     parameter int WIDTH = PORT_ENTRY_W,
     localparam int IdxW = $clog2(ENTRIES),
-    localparam int LenW = IdxW + 1,
-    localparam int LateW = INTERVAL_W + 2
+    localparam int LenW = IdxW + 1
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -52,7 +51,7 @@ module bj_gate_walker
     output logic                                skip_next_o,
     output logic         [WIDTH-1:0]            load_row_o,
     output logic                                load_bank_o,
-    output logic         [LateW-1:0]            late_o,
+    output bj_slot_t                            start_o,
     output logic         [WIDTH-1:0]            nxt_row_o,
     output logic                                fetch_o
 );
@@ -107,7 +106,6 @@ module bj_gate_walker
   logic last;
   logic answer;
   logic answer_slot;
-  logic [LateW-1:0] late;
 
   assign next_diff = ahead_i - next_time_q;
   assign slot_diff = ahead_i - slot_time_q;
@@ -132,12 +130,6 @@ module bj_gate_walker
   assign answer = calc_rsp_valid_i && job_busy_q && !job_want_q && running_q && !fire;
   assign answer_slot = !job_redo_q && !resched_i;
 
-  // How far past its start the change lands, which the time to close needs
-  always_comb begin
-    bj_slot_t diff;
-    diff = fire_slot ? slot_diff - (follow_due ? bj_slot_t'(slot_gap_q) : '0) : next_diff;
-    late = diff[SLOT_W-1:LateW] != '0 ? '1 : diff[LateW-1:0];
-  end
 
   always_comb begin
     calc_job_o           = '0;
@@ -276,7 +268,7 @@ module bj_gate_walker
   assign skip_next_o = fire_slot && fire_next;
   assign load_row_o  = fire_slot ? slot_row : next_row_q;
   assign load_bank_o = fire_slot ? slot_bank : bank_q;
-  assign late_o      = late;
+  assign start_o     = fire_slot ? slot_start : next_time_q;
   assign nxt_row_o   = next_row_q;
   assign fetch_o     = next_q == NextData;
 
