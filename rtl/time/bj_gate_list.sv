@@ -27,8 +27,7 @@ module bj_gate_list
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
-    input  bj_lin_t                                       ahead_i,
-    input  logic             [      INC_W-1:0]            inc_i,
+    input  bj_slot_t                                      ahead_i,
     // Registers and table
     input  bj_list_reg_req_t                              reg_req_i,
     output logic             [           31:0]            reg_rdata_o,
@@ -50,6 +49,7 @@ module bj_gate_list
     input  logic                                          math_done_i,
     input  logic                                          step_done_i,
     input  bj_math_rsp_t                                  math_rsp_i,
+    input  bj_laps_t                                      math_laps_i,
     output logic                                          active_o,
     output logic                                          pending_o,
     // Next-change calculators, main walker first
@@ -112,8 +112,10 @@ module bj_gate_list
   logic [1:0][LenW-1:0] bank_len_q;
   logic [1:0][31:0] bank_cycle_q;
   logic [1:0][31:0] bank_ext_q;
-  bj_lin_t cct_q;
-  bj_lin_t to_cct;
+  bj_slot_t cct_q;
+  bj_laps_t laps_q;
+  bj_laps_t laps_d;
+  bj_slot_t wake;
   logic cct_near;
   logic cct_near_q;
   bj_slot_t ahead_slot;
@@ -123,7 +125,8 @@ module bj_gate_list
   logic config_err_q;
   logic [1:0] resched_q;
   logic step_have_q;
-  bj_lin_t step_cct_q;
+  bj_slot_t step_cct_q;
+  bj_laps_t step_laps_q;
   logic change_done_q;
   logic config_err_evt_q;
 
@@ -185,11 +188,14 @@ module bj_gate_list
   assign locked = phase_q != PhaseIdle || copy_q || cancel_q;
 
   // Walkers see the change time modulo the slot width, and only once it is
-  // less than 2^NEAR_W ns ahead of them
-  assign ahead_slot = ahead_i[SLOT_W-1:0];
-  assign cct_slot = cct_q[SLOT_W-1:0];
-  assign to_cct = cct_q - ahead_i;
-  assign cct_near = to_cct[LIN_W-1] || to_cct[LIN_W-2:NEAR_W] == '0;
+  // less than 2^NEAR_W ns ahead of them. A change time further out keeps a
+  // count of the 2^NEAR_W ns laps to it and a wake-up at the start of the
+  // last of them, which moves one lap on each time it passes.
+  assign ahead_slot = ahead_i;
+  assign cct_slot = cct_q;
+  assign wake = cct_q - {laps_q[SLOT_W-NEAR_W-1:0], NEAR_W'(0)};
+  assign laps_d = laps_q != '0 && !slot_ge(wake, ahead_i) ? laps_q - 1'b1 : laps_q;
+  assign cct_near = laps_d == '0;
   assign pend_visible = (phase_q == PhasePend || self_pend_q) && !cancel_q;
   assign pend_bank = self_pend_q ? oper_sel_q : !oper_sel_q;
   assign walker_stop = !enable_q || set_stop_i;
@@ -251,6 +257,7 @@ module bj_gate_list
       bank_cycle_q      <= '0;
       bank_ext_q        <= '0;
       cct_q             <= '0;
+      laps_q            <= '0;
       cct_near_q        <= 1'b0;
       cct_advance_q     <= '0;
       change_sel_q      <= 1'b0;
@@ -258,6 +265,7 @@ module bj_gate_list
       resched_q         <= '0;
       step_have_q       <= 1'b0;
       step_cct_q        <= '0;
+      step_laps_q       <= '0;
       change_done_q     <= 1'b0;
       config_err_evt_q  <= 1'b0;
     end else begin
@@ -271,6 +279,7 @@ module bj_gate_list
       // them as a new change time would. Right after a load the load's own
       // reschedule does that.
       cct_near_q <= cct_near;
+      laps_q     <= laps_d;
       if (cct_near && !cct_near_q && !resched_q[0] && pend_visible) resched_q[0] <= 1'b1;
 
       if (err_clear) config_err_q <= 1'b0;
@@ -302,7 +311,8 @@ module bj_gate_list
         PhaseMathRun: begin
           if (math_done_i) begin
             phase_q         <= cancel_q ? PhaseIdle : PhasePend;
-            cct_q           <= math_rsp_i.start_sched;
+            cct_q           <= math_rsp_i.start_sched[SLOT_W-1:0];
+            laps_q          <= math_laps_i;
             change_sel_q    <= !change_sel_q;
             self_pend_q     <= 1'b0;
             resched_q[0]    <= 1'b1;
@@ -320,11 +330,13 @@ module bj_gate_list
       // Its change time waits in the unseen change row until then.
       if (step_done_i) begin
         step_have_q <= 1'b1;
-        step_cct_q  <= math_rsp_i.start_sched;
+        step_cct_q  <= math_rsp_i.start_sched[SLOT_W-1:0];
+        step_laps_q <= math_laps_i;
       end
       if (shift_i && step_have_q) begin
         step_have_q  <= 1'b0;
         cct_q        <= step_cct_q;
+        laps_q       <= step_laps_q;
         resched_q[0] <= 1'b1;
         if (phase_q == PhasePend) begin
           change_sel_q <= !change_sel_q;

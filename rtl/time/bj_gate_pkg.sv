@@ -24,6 +24,16 @@ package bj_gate_pkg;
 
   typedef logic [SLOT_W-1:0] bj_slot_t;
 
+  // Whole 2^NEAR_W ns steps between the schedule time and a change time
+  localparam int LAPS_W = LIN_W - 1 - NEAR_W;
+
+  typedef logic [LAPS_W-1:0] bj_laps_t;
+
+  // Walkers per next-change calculator. A job waits at most one turn of the
+  // others, and with 16 the next entry is read within the 32-cycle minimum
+  // interval even when every list changes in the same clock.
+  localparam int GATE_CALC_CLIENTS = 16;
+
   // Port list rows: interval, then operation and gate states, then the
   // offsets to the next close of each class and a mask of classes that
   // never close

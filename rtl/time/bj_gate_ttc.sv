@@ -36,10 +36,10 @@ module bj_gate_ttc
 
   localparam logic [TTC_W-1:0] TtcMax = TTC_NEVER - 1'b1;
 
-  // far marks a close at least 2^NEAR_W ns out, which shows as TtcMax
+  // distant marks a close at least 2^NEAR_W ns out, which shows as TtcMax
   typedef struct packed {
     logic     never;
-    logic     far;
+    logic     distant;
     bj_slot_t at;
   } close_t;
 
@@ -48,8 +48,8 @@ module bj_gate_ttc
     diff = a.at - b.at;
     if (a.never) return b;
     if (b.never) return a;
-    if (a.far) return b;
-    if (b.far) return a;
+    if (a.distant) return b;
+    if (b.distant) return a;
     return diff[SLOT_W-1] ? a : b;
   endfunction
 
@@ -57,7 +57,7 @@ module bj_gate_ttc
     bj_slot_t left;
     left = f.at - now;
     if (f.never) return TTC_NEVER;
-    if (f.far) return TtcMax;
+    if (f.distant) return TtcMax;
     if (left[SLOT_W-1]) return '0;
     if (left[SLOT_W-2:TTC_W] != '0 || left[TTC_W-1:0] > TtcMax) return TtcMax;
     return left[TTC_W-1:0];
@@ -90,12 +90,12 @@ module bj_gate_ttc
   // Closes of the pending list
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int c = 0; c < NUM_CLASSES; c++) swap_q[c] <= '{never: 1'b1, far: 1'b0, at: '0};
+      for (int c = 0; c < NUM_CLASSES; c++) swap_q[c] <= '{never: 1'b1, distant: 1'b0, at: '0};
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        swap_q[c].never <= !swap_valid_i || swap_never_i[c];
-        swap_q[c].far   <= !swap_near_i;
-        swap_q[c].at    <= cct_i + bj_slot_t'(swap_close_i[c]);
+        swap_q[c].never   <= !swap_valid_i || swap_never_i[c];
+        swap_q[c].distant <= !swap_near_i;
+        swap_q[c].at      <= cct_i + bj_slot_t'(swap_close_i[c]);
       end
     end
   end
@@ -104,11 +104,11 @@ module bj_gate_ttc
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (clear_i) begin
-        run_d[c] = '{never: 1'b1, far: 1'b0, at: '0};
+        run_d[c] = '{never: 1'b1, distant: 1'b0, at: '0};
       end else if (fire_i) begin
-        run_d[c].never = load.never[c];
-        run_d[c].far   = 1'b0;
-        run_d[c].at    = start_i + bj_slot_t'(load.close[c]);
+        run_d[c].never   = load.never[c];
+        run_d[c].distant = 1'b0;
+        run_d[c].at      = start_i + bj_slot_t'(load.close[c]);
       end else begin
         run_d[c] = run_q[c];
       end
@@ -119,7 +119,7 @@ module bj_gate_ttc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        run_q[c] <= '{never: 1'b1, far: 1'b0, at: '0};
+        run_q[c] <= '{never: 1'b1, distant: 1'b0, at: '0};
         ttc_q[c] <= TTC_NEVER;
       end
     end else begin

@@ -118,10 +118,17 @@ module bj_time_gate
 
   assign ahead = sched_q + bj_lin_t'(inc);
 
-  // Next-change calculators: one for the port lists with their advance
-  // walkers, one for each group of stream gate lists
-  localparam int CalcClients = 16;
-  localparam int NumCalcs = 1 + (NUM_SGATES + CalcClients - 1) / CalcClients;
+  // Laps from the schedule time to a change time as it is handed to a list
+  bj_lin_t to_start;
+  bj_laps_t math_laps;
+
+  assign to_start = math_rsp.start_sched - ahead;
+  assign math_laps = to_start[LIN_W-1] ? '0 : to_start[LIN_W-2:NEAR_W];
+
+  // Next-change calculators, each shared by GATE_CALC_CLIENTS walkers
+  localparam int CalcClients = GATE_CALC_CLIENTS;
+  localparam int NumWalkers = 2 * NUM_NET_PORTS + NUM_SGATES;
+  localparam int NumCalcs = (NumWalkers + CalcClients - 1) / CalcClients;
   localparam int ClientW = $clog2(CalcClients);
 
   logic [NUM_LISTS-1:0][1:0] list_calc_req;
@@ -138,8 +145,9 @@ module bj_time_gate
   logic [NumCalcs-1:0][ClientW-1:0] calc_rsp_client;
   bj_calc_rsp_t [NumCalcs-1:0] calc_rsp;
 
-  // Port p's main walker is client p of calculator 0 and its advance walker
-  // client 8 + p. Stream gate g is client g % 16 of calculator 1 + g / 16.
+  // Walkers are numbered port main walkers first, then the advance walkers,
+  // then the stream gates, and walker k is client k % CalcClients of
+  // calculator k / CalcClients
   function automatic int walker_slot(int list, int walker);
     if (list < NUM_NET_PORTS) return list + walker * NUM_NET_PORTS;
     return CalcClients + list - NUM_NET_PORTS;
@@ -504,8 +512,7 @@ module bj_time_gate
     ) u_list (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .ahead_i      (ahead),
-        .inc_i        (inc),
+        .ahead_i      (ahead[SLOT_W-1:0]),
         .reg_req_i    (reg_req),
         .reg_rdata_o  (list_rdata[l]),
         .reg_err_o    (list_err[l]),
@@ -525,6 +532,7 @@ module bj_time_gate
         .math_done_i  (math_done[l]),
         .step_done_i  (step_done[l]),
         .math_rsp_i   (math_rsp),
+        .math_laps_i  (math_laps),
         .active_o     (active[l]),
         .pending_o    (pending[l]),
         .calc_req_o      (list_calc_req[l][Walkers-1:0]),
