@@ -51,15 +51,20 @@ The walkers and the next-change calculators keep their times modulo 2^35 ns
 difference. Every event a walker arms lies within one interval, one cycle
 time or one extension ahead of it (each under 2^32 ns), so the sign is
 exact. Only the change time can be further out, since a base time can lie
-anywhere in the future. The list keeps it in 64 bits and shows it to its
-walkers only once it is less than 2^33 ns ahead (``NEAR_W``). Until then the
-walkers run as if no change were pending. When the change time comes within
-that range, the list wakes its walkers with the same reschedule that a new
-change time gives, and they arm it then. For example, a change time
-2^35 + 40,000 ns ahead has the same low 35 bits as a time 40,000 ns ahead,
-so a walker that saw it would swap there. It stays hidden for about 26 s, and
-a step of the counter that brings it closer shows it at once, because the
-step loads the list's new change time.
+anywhere in the future. The list keeps its low 35 bits and the number of
+whole 2^33 ns laps (``NEAR_W``) between the schedule time and it, which
+``bj_time_gate`` works out once from the 64-bit time as it hands the change
+time over. The walkers see the change time only once the lap count is zero.
+Until then they run as if no change were pending. A far change time has a
+wake-up at the start of its last lap, at the change time less the remaining
+laps, and each time the schedule time passes it the count goes down by one
+and the wake-up moves one lap on. When the count reaches zero, the list wakes
+its walkers with the same reschedule that a new change time gives, and they
+arm it then. For example, a change time 2^35 + 40,000 ns ahead has the same
+low 35 bits as a time 40,000 ns ahead, so a walker that saw it would swap
+there. It is loaded with four laps and stays hidden for about 26 s, and a
+step of the counter that brings it closer shows it at once, because the step
+loads the list's new change time with its own lap count.
 
 Lists and banks
 ---------------
@@ -218,16 +223,22 @@ time, lands exactly. When both are due in one clock the cycle slot wins and
 the next entry is passed over.
 
 After every change, and whenever the list sets or moves its change time,
-the walker sends its running entry to a ``bj_gate_calc``. Port lists share
-one calculator for their 16 main and advance walkers, and each group of 16
-stream gates has its own. A calculator takes one job a cycle, round robin,
+the walker sends its running entry to a ``bj_gate_calc``. The walkers are
+numbered port main walkers first, then the advance walkers, then the stream
+gates, and each calculator serves ``GATE_CALC_CLIENTS`` (16) of them in that
+order. So the port lists share one calculator for their 16 main and advance
+walkers, and each group of 16 stream gates has its own. A calculator takes one job a cycle, round robin,
 with the jobs that follow a change ahead of those that follow a new change
 time, and answers four cycles later with the natural end of the running cycle, the
 cycle end after a pending change, and the start of the following entry if it
 falls inside the cycle. The walker then reads that entry. With 16 clients a
 job waits at most 15 cycles, so the next entry is ready about 22 cycles after
 a change, inside the 32-cycle minimum interval, also when every list changes
-in the same clock.
+in the same clock. Four calculators of 20 walkers each were tried. With
+them ``tb_gate_dense`` failed at seed 1 in its dense run, where the main
+walker of port 0 started a cycle 19 ns after the one before
+(``CycleStartOnBoundary``). The cause was not found, so the engine keeps
+five calculators of 16.
 
 The cycle end is the cycle start plus the cycle time, unless a change is
 pending and the change time is earlier than that plus the extension, or
@@ -282,9 +293,12 @@ of each class from the end of the list to entry 0, starting from the first
 close in the next cycle, and writes each entry's offset to it. A class that is
 never closed gets its never bit.
 
-``bj_gate_ttc`` counts the time to close of each class down by the
-increment every cycle. When an entry starts it loads the entry's close
-offset less how far the clock is past the entry start. It takes the offsets
+``bj_gate_ttc`` keeps, for each class, the schedule time of its next close
+(35 bits, compared modulo that width like the walker's slots). When an entry
+starts it sets that time to the entry start plus the entry's close offset,
+and the figure shown is the close time less the schedule time of the cycle.
+There is no countdown, so a class costs one adder for the close, one compare
+and one subtract for the figure. It takes the offsets
 of the next entry from the RAM in the cycle the main walker fetches that
 entry. The walker has it about 22 cycles after the change before it, so with
 32-cycle entries the offsets are in place about 10 cycles early and the new
@@ -293,10 +307,12 @@ keeps the offsets of entry 0 of the running list, which it takes from the
 pending list's entry 0 at each swap, for the starts of the running list's
 own cycles. A restart after a step loads those as well, because it restarts
 the running list. While a change is
-pending it also keeps the time to the change time plus the new list's close
-offset at entry 0, refreshed every cycle from a 64-bit subtract, and shows
-the smaller figure. Both figures are relative to the counter, so an armed
-step moves neither. Figures saturate at 2^34 ns before they are shown.
+pending it also keeps a second close time per class, the change time plus
+the new list's close offset at entry 0, and shows the earlier of the two.
+While the change time is still more than 2^33 ns out, that second figure
+reads as 0xFFFFFFFE. Both are schedule times, and schedule time skips an
+armed step, so a step moves neither. A figure that does not fit in 32 bits
+shows as 0xFFFFFFFE.
 
 Steps
 -----
@@ -339,6 +355,17 @@ to 6 ns by the cycle time, and port 5 cuts one entry and skips the next. Port
 6 ns after an old entry boundary, and a step forward and one back restart
 every list. The same model checks every cycle.
 
+The dense run then loads port 4 and stream gate 30 with change times beyond
+the slot width. Port 4's lies 2^35 + 40,000 ns ahead, so its low 35 bits
+match a time 40,000 ns ahead, and stream gate 30's lies one lap and
+20,000 ns ahead. Neither may swap in the next 80,000 ns, and the testbench
+checks that port 4's change time is still hidden from its walkers at the end
+while stream gate 30's has passed its wake-up. With ``+far_step`` a step of
+34.4 s then brings each within reach, and it must swap on its rolled change
+time. That run (``tb_gate_far_step``) fails at seed 1 after the second step,
+where port 7 holds about 3.5 us after its restart and the model has
+released. It is listed as a known failure.
+
 ``tb_gate_dense`` ends with an edge run aimed at change times that meet an
 entry start. All 8 ports and eight stream gates run 125 ns entries with a
 Set-And-Hold entry, and each list swaps twice with its change time on that
@@ -377,8 +404,11 @@ Known limits
   start is not affected, since it has its own slot.
 * A step of the counter that takes the 48-bit seconds across their
   roll-over while lists run leaves the linear time inconsistent.
-* The wake-up of a change time that comes within 2^33 ns of the schedule
-  time as time passes is not reached in simulation, because it takes 2^33 ns
-  (2.7 billion cycles). The testbenches reach far change times only through
-  a step, which loads the new change time directly, and no testbench has a
-  change time further out than 2^33 ns yet.
+* Only the last lap of a far change time is reached in simulation. Each lap
+  is 2^33 ns (2.7 billion cycles), so the swap of a change time further out
+  than that is reached only through a step, which loads the new change time
+  with its own lap count.
+* While a change is pending on a running list, the unit testbenches do not
+  compare ``ttc`` with the model, because the model gives the true next
+  close and the rule gives the smaller of two figures. The choice between
+  the two figures is checked only on a port with no list running.

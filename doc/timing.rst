@@ -581,6 +581,23 @@ the 72 list units hold most of what is left over the budget. The plan's next
 steps are the next-close times in place of the eight countdowns per port, and
 four calculators instead of five.
 
+Gate engine with next-close times
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The next rework keeps each class's time to close as the schedule time of its
+next close instead of a countdown, so a class has one adder, one compare and
+one subtract where it had six, and the 64-bit subtract against the change
+time is gone from every time-to-close unit. Every list now keeps the change
+time as 35 bits and a 30-bit lap count with a self-arming wake-up, in place
+of the 64-bit change time, its staged copy and a 64-bit subtract
+(``doc/time_gate.rst``). The calculators stay at five, because four of 20
+walkers failed ``tb_gate_dense``.
+
+``make synth-unit UNIT=bj_time_gate`` was started on this version (commit
+3fba402) and had not finished when these notes were written, so this version
+has no cell count yet and the last figure above (959,131 cells) stands as
+the engine's miss against 150,000.
+
 Filtering, forwarding and management after the area rework
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -23,6 +23,7 @@ module bj_fv_gate_cycle
     input logic             math_done_i,
     input logic             step_done_i,
     input bj_math_rsp_t     math_rsp_i,
+    input bj_laps_t         math_laps_i,
     input logic             shift_i,
     input logic             set_stop_i,
     input bj_lin_t          sched_init_i
@@ -60,8 +61,7 @@ module bj_fv_gate_cycle
   ) u_list (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .ahead_i         (ahead),
-      .inc_i           (inc_i),
+      .ahead_i         (ahead[SLOT_W-1:0]),
       .reg_req_i       (reg_req_i),
       .reg_rdata_o     (),
       .reg_err_o       (),
@@ -81,6 +81,7 @@ module bj_fv_gate_cycle
       .math_done_i     (math_done_i),
       .step_done_i     (step_done_i),
       .math_rsp_i      (math_rsp_i),
+      .math_laps_i     (math_laps_i),
       .active_o        (),
       .pending_o       (),
       .calc_req_o      (calc_req),
