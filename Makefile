@@ -72,6 +72,7 @@ define write_tests
 	@# Cases that fail today run under names of their own, so the runs above
 	@# keep checking everything else
 	@echo "tb_time_gate_dense 900 $(1)/unit/tb_time_gate/Vtb_time_gate $(RUN_FLAGS) +verilator+seed+1 +dense" >> $(2)
+	@echo "tb_gate_far_step 900 $(1)/unit/tb_gate_dense/Vtb_gate_dense $(RUN_FLAGS) +verilator+seed+1 +far_step" >> $(2)
 	@# Learning also runs at seeds that once failed, each under a name of its own
 	@echo "tb_fwd_learn_seed2 900 $(1)/unit/tb_fwd_learn/Vtb_fwd_learn $(RUN_FLAGS) +verilator+seed+2 +seed=2" >> $(2)
 	@echo "tb_fwd_learn_seed8 900 $(1)/unit/tb_fwd_learn/Vtb_fwd_learn $(RUN_FLAGS) +verilator+seed+8 +seed=8" >> $(2)

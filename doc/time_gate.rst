@@ -364,7 +364,9 @@ while stream gate 30's has passed its wake-up. With ``+far_step`` a step of
 34.4 s then brings each within reach, and it must swap on its rolled change
 time. That run (``tb_gate_far_step``) fails at seed 1 after the second step,
 where port 7 holds about 3.5 us after its restart and the model has
-released. It is listed as a known failure.
+released. The engine with 64-bit change times fails in the same cycle, so
+the lap count is not the cause. It is listed as a known failure. With the
+far case, ``tb_gate_dense`` passes at seed 1 with 36,248,821 checks.
 
 ``tb_gate_dense`` ends with an edge run aimed at change times that meet an
 entry start. All 8 ports and eight stream gates run 125 ns entries with a

@@ -1204,6 +1204,11 @@ module tb_time_gate #(
   // that a port and a stream gate swap 2 clocks after an old entry boundary,
   // port 2 cuts its last entry to 6 ns by the cycle time, port 5 cuts one
   // entry and skips the next, and two steps restart every list.
+  // Whether the walkers of a far list see its change time
+  function automatic bit far_near(int k);
+    return k == 0 ? dut.g_list[4].u_list.cct_near_q : dut.g_list[NUM_NET_PORTS+30].u_list.cct_near_q;
+  endfunction
+
   task automatic dense_run();
     Sched lists[NumLists];
     longint t_req;
@@ -1215,6 +1220,9 @@ module tb_time_gate #(
     int swaps_before;
     int swaps = 0;
     int late_swaps[2] = '{3, NUM_NET_PORTS + 20};
+    int far_lists[2] = '{4, NUM_NET_PORTS + 30};
+    longint far_offsets[2] = '{(64'd1 << 35) + 64'd40_000, (64'd1 << 33) + 64'd20_000};
+    int far_steps = 0;
 
     // Fresh start at 3,000 s
     fresh_start(48'd3000, 64'd700_000);
@@ -1284,6 +1292,41 @@ module tb_time_gate #(
     latest = 0;
     foreach (step_n[l]) if (step_n[l] > latest) latest = step_n[l];
     run_until(latest + 64'd10_000);
+    if (step_applied != 4) $fatal(1, "%0d steps applied in all", step_applied);
+
+    // Change times beyond the slot width. Port 4's has the same low 35 bits
+    // as a time 40 us ahead, and stream gate 30's is one wake-up lap and
+    // 20 us ahead. Neither may swap early. With +far_step a step of 34.4 s
+    // then brings each within reach, and it must swap on its rolled time.
+    foreach (far_lists[k]) begin
+      int l = far_lists[k];
+      Sched s = random_list(l, 3, 100, 100);
+      longint now = lin_of(time_out);
+      s.ct = 300;
+      s.ha = l < NUM_NET_PORTS ? 64'd50 : 64'd0;
+      s.base = now + far_offsets[k];
+      load_list(l, s);
+      request_change(l, t_req);
+      cct = roll(s.base, s.ct, t_req + Lead + s.ha);
+      if (cct != s.base) $fatal(1, "list %0d change time %0d rolled from %0d", l, cct, s.base);
+      expect_change(l, s, cct, t_req);
+      read_change_time(l, latest);
+      if (latest != cct) $fatal(1, "list %0d change time %0d, expected %0d", l, latest, cct);
+      if (far_near(k)) $fatal(1, "list %0d shows a change time %0d ns out", l, cct - now);
+      run_until(now + 64'd80_000);
+      if (change_done_seen - swaps_before != swaps) $fatal(1, "list %0d swapped early", l);
+      // Stream gate 30's change time has passed its wake-up, port 4's is still hidden
+      if (far_near(k) != (k == 1)) $fatal(1, "list %0d wake-up missed", l);
+      if (!$test$plusargs("far_step")) continue;
+
+      arm_step(1'b0, 34, 400_000_000);
+      while (step_pending) @(negedge clk);
+      latest = 0;
+      foreach (step_n[m]) if (step_n[m] > latest) latest = step_n[m];
+      run_until(latest + 64'd10_000);
+      swaps++;
+      far_steps++;
+    end
     gate_check = 1'b0;
 
     $display("dense run: %0d port gate changes, %0d stream ticks, %0d swaps, %0d steps",
@@ -1291,7 +1334,7 @@ module tb_time_gate #(
              change_done_seen - swaps_before, step_applied);
     if (change_done_seen - swaps_before != swaps)
       $fatal(1, "%0d change events for %0d swaps", change_done_seen - swaps_before, swaps);
-    if (step_applied != 4) $fatal(1, "%0d steps applied in all", step_applied);
+    if (step_applied != 4 + far_steps) $fatal(1, "%0d steps applied in all", step_applied);
   endtask
 
   // Change times on and next to an entry start
