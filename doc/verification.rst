@@ -34,7 +34,10 @@ synchronizer model, the DUT and the bus-functional models.
        its fragment has 60 octets and at least 64 octets remain, so frames
        under 124 octets are never cut. Each side has a receive FIFO of 512
        octets at 25 Gb/s and 256 octets at lower speeds, and an overflow fails
-       the test. So does ``tready`` low for more than 50 cycles in a row after
+       the test. A 25 Gb/s wire at line rate fails it already when the level,
+       counted with the beat the switch may take in that cycle, reaches 512
+       octets, and every test prints that peak (``rx_fifo_peak_25g``) beside
+       the peak over all ports. So does ``tready`` low for more than 50 cycles in a row after
        initialization, the longest wait the interface specification allows.
        The beats taken by the switch are counted per side, so a test can
        assert reset at an exact beat.
@@ -175,7 +178,9 @@ Tests
        test on any mid-frame gap. The management port has no gates and is
        left out
      - Stream format, Transmission
-     - Fails on the design with the new transmit read rules, see below
+     - Fails on the design with the new transmit read rules, see below. It
+       also runs at seeds 1 to 19 (``start_align_seed1`` to
+       ``start_align_seed19``), so the test passes only at 20 seeds
    * - ``reset_traffic``
      - A broadcast storm fills the buffer, counters add up, reset under
        traffic, an access in the first cycle after it, then traffic again
@@ -501,6 +506,32 @@ Tests
        free at idle
      - Stream format, Queues and admission
      - Passes at seed 70, 439 bad frames, ``FREE_CELLS`` at least 15,578
+   * - ``bank_spread``
+     - The pattern of ``bank_balance`` with no reserves, then the pool that
+       admission sees is bracketed. With 2,200 frames held at port 4,
+       ``ADM_HEADROOM`` + 64 is set 128 cells under ``FREE_CELLS``, and 32
+       more pairs must go in without a refusal. The allowance
+       covers the 32 held cells, 32 cells in flight and 8 cells per bank, so
+       with admission by the emptiest bank the banks must stay within a few
+       cells of each other. Then ``ADM_HEADROOM`` is set to ``FREE_CELLS``
+       less 64 and 16 short frames must all be refused, which shows the
+       bracket is tight. Port 4 then drains and every cell must be free at
+       idle
+     - Queues and admission
+     - See the results below
+   * - ``discard_rate``
+     - Every network port at its top speed (25 Gb/s on ports 0 to 3, 10 Gb/s
+       on the others) sends frames of 1,519 to 9,216 octets, all with a bad
+       FCS, for 60,000 cycles. The frames alternate between the two sides,
+       so preemptable frames are cut and both contexts of a port receive at
+       once. ``FREE_CELLS`` must never fall more than two of the largest
+       frames per context (4,608 cells) under its idle value, which a discard
+       engine a tenth of a cell per cycle behind the ingress would pass. Per
+       port, ``RX_ERR_FCS`` must count every frame and no frame may be
+       refused or truncated. ``COMMIT_COUNT[RX_ERROR]`` must count them all,
+       and ``FREE_CELLS`` must read 16,330 at idle
+     - Stream format, Queues and admission
+     - See the results below
 
 Cut-through
 -----------

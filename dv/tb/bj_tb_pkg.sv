@@ -1373,6 +1373,7 @@ package bj_tb_pkg;
   int tx_fifo_octets = 128;
   bit rx_fifo_check = 1;
   int rx_fifo_peak;
+  int rx_fifo_peak_fast;
   int rx_busy[NUM_PORTS];
   int rx_beats[NUM_NET_PORTS][NUM_SIDES];
 

@@ -65,6 +65,15 @@ module bj_tb_rx_mac
     delivered[active_side][delivered[active_side].size()-1] += count;
     fifo_level[active_side] += count;
     if (fifo_level[active_side] > rx_fifo_peak) rx_fifo_peak = fifo_level[active_side];
+
+    // A 25 Gb/s wire must never fill its FIFO. The level counts the beat the switch may take
+    // in this cycle, which the 512 octets cover on top of a 50-cycle tready wait.
+    if (wire_speed[PORT] == 3 && !rx_burst[PORT]) begin
+      if (fifo_level[active_side] > rx_fifo_peak_fast) rx_fifo_peak_fast = fifo_level[active_side];
+      if (rx_fifo_check && fifo_level[active_side] >= rx_fifo_octets_fast)
+        $fatal(1, "FAIL %s: port %0d side %0d receive FIFO at %0d octets at cycle %0d, 25 Gb/s allows under %0d",
+               test_name, PORT, active_side, fifo_level[active_side], cycle, rx_fifo_octets_fast);
+    end
     if (rx_fifo_check && fifo_level[active_side] > fifo_size())
       $fatal(
           1,

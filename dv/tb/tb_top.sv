@@ -280,6 +280,8 @@ module tb_top;
     void'($value$plusargs("CASES=%s", env.case_dir));
     env.run_test(name);
     $display("FIGURE rx_fifo_peak %0d octets", rx_fifo_peak);
+    $display("FIGURE rx_fifo_peak_25g %0d octets at line rate, under %0d required", rx_fifo_peak_fast,
+             rx_fifo_octets_fast);
     $display("FIGURE tx_underruns %0d cycles", tx_underruns);
     $display("FIGURE rx_tready_low_max %0d cycles", rx_tready_low_peak);
     $display("FIGURE cycles %0d cycles", cycle);

@@ -356,6 +356,6 @@ task run_bank_test(string name);
     "bank_full_order": test_bank_full_order();
     "bank_balance": test_bank_balance();
     "discard_fcs": test_discard_fcs();
-    default: $fatal(1, "unknown test %s", name);
+    default: run_wheel_test(name);
   endcase
 endtask
