@@ -518,7 +518,10 @@ Tests
        bracket is tight. Port 4 then drains and every cell must be free at
        idle
      - Queues and admission
-     - See the results below
+     - Passes at seed 73 on the design before the bank wheel, where
+       admission counts the whole pool. ``FREE_CELLS`` read 14,133 with the
+       frames held, the 32 pairs went in under a headroom of 13,941, and all
+       16 frames were refused at the bracket's upper end
    * - ``discard_rate``
      - Every network port at its top speed (25 Gb/s on ports 0 to 3, 10 Gb/s
        on the others) sends frames of 1,519 to 9,216 octets, all with a bad
@@ -531,7 +534,9 @@ Tests
        refused or truncated. ``COMMIT_COUNT[RX_ERROR]`` must count them all,
        and ``FREE_CELLS`` must read 16,330 at idle
      - Stream format, Queues and admission
-     - See the results below
+     - Passes at seed 74 with 622 frames. ``FREE_CELLS`` fell to 15,584 at
+       the lowest, against the bound of 11,722, and the 25 Gb/s receive FIFO
+       peak was 35 octets
 
 Cut-through
 -----------
