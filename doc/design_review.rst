@@ -369,17 +369,20 @@ case in the test plan (``doc/verification.rst``).
      - The management port's express header in the express group and a
        10-cycle pipeline give 68 cycles at 1 to 1 Gb/s.
      - Not in the design. The arbiter with only the network express contexts
-       in the first group and one owed grant after eight was built and its
-       express bound of 8 proved, but ``ct_claim_late`` failed with it.
+       in the first group and one owed grant after eight was built, and its
+       bounds of 8 and 90 cycles were proved by induction, but with it
+       ``ct_claim_late`` no longer reaches a late decision and fails.
      - ``fwd_arbiter`` (express bound 13 today), ``ct_latency_worst``
    * - RV8
      - critical
      - A broadcast of the express context of port 0 waits behind 16 copies in
        the linker, and a unicast of the same class behind it cuts through
        ahead of it.
-     - Not in the design. The count that falls only when the frame's last
-       accepted copy is linked went with the arbiter change of RV7.
-     - ``ct_order_linker`` (passes, without reaching the window)
+     - Fixed. A context's count of frames awaiting commit falls when the
+       queue manager reports the frame's last accepted copy linked.
+     - ``ct_order_linker`` (B decided while A was being linked in 18 of 32
+       rounds, never cut through), ``tb_commit`` with a slow stand-in
+       linker
    * - RV9
      - major
      - Close offsets read at the entry start leave the old close in place for

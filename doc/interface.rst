@@ -1294,7 +1294,11 @@ first. The pending count of a stored frame drops at the earliest 17 cycles
 after its last beat's handshake: 3 to the last cell's grant, 1 for the end
 record, 1 for the context FIFO, 8 of policing, 1 for the verdict FIFO, 1 to
 the frame register, 1 to the queue manager's answer and 1 for the count
-register.
+register. For a frame with an accepted copy it falls only when the queue
+manager reports the frame's last accepted copy linked (``link_done``, one
+cycle after the link), so it stays up while the frame waits behind a busy
+linker. A discard, a refusal by every queue and the end record of a
+cut-through frame lower the count at their outcome.
 
 PSFP polices a cut-through frame at its end record like any other frame, and
 its counters count the frame by that verdict. The verdict does not stop the
@@ -1332,8 +1336,9 @@ seen in the registered idle bit one cycle after that.
 
 The pending count of the context is also what keeps a cut-through frame
 behind every earlier frame of its context (see "Ordering"). An earlier frame
-is either still in commit, which fails the pending condition, or in a queue
-or staged at the egress, which fails the idle condition.
+is either still in commit or in the linker, which fails the pending
+condition, or in a queue or staged at the egress, which fails the idle
+condition.
 
 Enqueue and claims
 ~~~~~~~~~~~~~~~~~~
