@@ -266,6 +266,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - Layout: no unit has been routed to the end. `make pnr UNIT=bj_rx_adapter`
   went through placement, clock tree and global routing with 205.7 ps of
   setup slack at the slow corner, and detailed routing was not finished.
+  A second run with two cores on the same unit's RTL reached detailed
+  routing again and was stopped by the kernel for lack of memory, at 15 GB,
+  during its first iteration, while test builds ran beside it.
 - Proofs: `make formal` proves the queue manager's answers, tail drops and
   frame counts, selection across sides, length-aware gating, the header
   arbiter's express bound of 13 cycles, cell ownership in the buffer manager at the
