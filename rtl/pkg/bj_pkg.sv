@@ -78,19 +78,6 @@ package bj_pkg;
   localparam int READ_COUNT_W = 4;
   localparam int PREALLOC_DEPTH = 4;
 
-  // Bank wheel: lane p owns bank b in every cycle t with (t - WHEEL_OFFSET[b]) mod WHEEL_W = p.
-  // Lanes 0 to NUM_PORTS-1 write, the next NUM_PORTS read, the rest discard.
-  localparam int WHEEL_W = 22;
-  localparam int WHEEL_POS_W = 5;
-  localparam int WHEEL_WRITE_LANE0 = 0;
-  localparam int WHEEL_READ_LANE0 = NUM_PORTS;
-  localparam int WHEEL_DISC_LANE0 = 2 * NUM_PORTS;
-  localparam int WHEEL_DISC_LANES = WHEEL_W - 2 * NUM_PORTS;
-  localparam logic [NUM_BANKS-1:0][WHEEL_POS_W-1:0] WHEEL_OFFSET = {
-    5'd19, 5'd17, 5'd14, 5'd11, 5'd8, 5'd6, 5'd3, 5'd0
-  };
-  typedef logic [WHEEL_POS_W-1:0] bj_wheel_pos_t;
-
   // Buffer manager timing
   localparam int RD_LAT = 3;
 
@@ -716,16 +703,6 @@ package bj_pkg;
   } bj_ct_claim_t;
 
   // Stream index helpers
-  // Bank that a lane visits at a wheel position, and whether it visits one
-  function automatic logic [BANK_W:0] wheel_bank(input bj_wheel_pos_t pos, input int lane);
-    logic [BANK_W:0] hit;
-    hit = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (int'(pos) == (lane + int'(WHEEL_OFFSET[b])) % WHEEL_W) hit = {1'b1, BANK_W'(b)};
-    end
-    return hit;
-  endfunction
-
   function automatic bj_stream_t stream_of(input int port, input int side);
     return bj_stream_t'(port * NUM_SIDES + side);
   endfunction
