@@ -78,6 +78,28 @@ package bj_pkg;
   localparam int READ_COUNT_W = 4;
   localparam int PREALLOC_DEPTH = 4;
 
+  // Bank wheel. Lane l visits bank b in every cycle t with
+  // (t - WHEEL_OFFSET[b]) mod WHEEL_LEN = l. Lanes 0 to NUM_PORTS-1 are the
+  // ports' write lanes, the next NUM_PORTS their read lanes, and the rest
+  // belong to the discard engine.
+`ifdef BJ_FORMAL
+  localparam int WHEEL_LEN = 8;
+  localparam logic [NUM_BANKS-1:0][4:0] WHEEL_OFFSET = {
+    5'd7, 5'd6, 5'd5, 5'd4, 5'd3, 5'd2, 5'd1, 5'd0
+  };
+`else
+  localparam int WHEEL_LEN = 22;
+  localparam logic [NUM_BANKS-1:0][4:0] WHEEL_OFFSET = {
+    5'd19, 5'd17, 5'd14, 5'd11, 5'd8, 5'd6, 5'd3, 5'd0
+  };
+`endif
+  localparam int WHEEL_W = 5;
+  localparam int LANE_W = 5;
+  localparam int LANE_WRITE0 = 0;
+  localparam int LANE_READ0 = NUM_PORTS;
+  localparam int LANE_DISC0 = 2 * NUM_PORTS;
+  localparam int NUM_DISC_LANES = WHEEL_LEN - LANE_DISC0;
+
   // Buffer manager timing
   localparam int RD_LAT = 3;
 
@@ -429,8 +451,10 @@ package bj_pkg;
     logic [NUM_PORTS-1:0][1:0] edit;
   } bj_enq_req_t;
 
-  // Cell write, from a receive context
+  // Cell write, from a receive context. An unused cell goes back to its
+  // free FIFO without a RAM write or an admission charge.
   typedef struct packed {
+    logic         unused;
     bj_cell_t     addr;
     bj_cell_row_t row;
     bj_class_t    aclass;
@@ -701,6 +725,14 @@ package bj_pkg;
     logic [TAG_W-1:0]  tag;
     logic [LEN_W-1:0]  max_sdu;
   } bj_ct_claim_t;
+
+  // Lane that a bank serves at a wheel position
+  function automatic logic [LANE_W-1:0] wheel_lane(input logic [WHEEL_W-1:0] pos, input int bank);
+    logic [WHEEL_W:0] diff;
+    diff = {1'b0, pos} - (WHEEL_W + 1)'(WHEEL_OFFSET[bank]);
+    if (diff[WHEEL_W]) diff = diff + (WHEEL_W + 1)'(WHEEL_LEN);
+    return LANE_W'(diff);
+  endfunction
 
   // Stream index helpers
   function automatic bj_stream_t stream_of(input int port, input int side);

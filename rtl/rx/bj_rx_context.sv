@@ -445,6 +445,7 @@ module bj_rx_context
 
     if (cell_close) begin
       buf_req_q[fill_q].addr <= slot_q[0];
+      buf_req_q[fill_q].unused <= 1'b0;
       buf_req_q[fill_q].aclass <= class_q;
       buf_req_q[fill_q].row.next1 <= slot_q[1];
       buf_req_q[fill_q].row.next2 <= slot_q[2];
