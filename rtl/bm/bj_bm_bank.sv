@@ -1,9 +1,10 @@
-// One cell bank with its slot arbiter, read counts and free list. Every cycle
-// one write, read or discard op wins the bank, and write slots and read slots
-// alternate. A read also serves every other stream asking for the same cell in
-// that cycle. The op reaches the cell RAM one cycle later, and the read count,
-// the free push and the credit follow in the stage after that. Read rows
-// leave on row_o three cycles after the grant.
+// One cell bank with its wheel grant, read counts and free list. Every cycle
+// the bank belongs to one wheel lane, and the lane's access or, on a spare
+// visit, one other access wins the bank. A read also serves every other stream
+// asking for the same cell in that cycle. The op reaches the cell RAM one
+// cycle later, and the read count, the free push and the credit follow in the
+// stage after that. Read rows leave on row_o three cycles after the grant. An
+// unused cell write skips the RAM and the count and only frees the cell.
 
 `include "bj_assert.svh"
 
@@ -11,18 +12,18 @@ module bj_bm_bank
   import bj_pkg::*;
 #(
     parameter int BANK = 0,
-    parameter int NUM_LANES = 3,
+    parameter int NUM_LANES = NUM_DISC_LANES,
     localparam int LaneW = NUM_LANES > 1 ? $clog2(NUM_LANES) : 1
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
-    // Requests
+    // Owner lane of this cycle, and the requests
+    input  logic         [     LANE_W-1:0]                  lane_i,
     input  logic         [NUM_STREAMS-1:0]                  wr_valid_i,
     input  bj_wr_req_t   [NUM_STREAMS-1:0]                  wr_req_i,
     output logic         [NUM_STREAMS-1:0]                  wr_gnt_o,
     input  logic         [NUM_STREAMS-1:0]                  rd_valid_i,
     input  bj_rd_req_t   [NUM_STREAMS-1:0]                  rd_req_i,
-    input  logic         [NUM_STREAMS-1:0]                  rd_urgent_i,
     input  logic         [NUM_STREAMS-1:0][NUM_STREAMS-1:0] rd_same_i,
     output logic         [NUM_STREAMS-1:0]                  rd_gnt_o,
     input  logic         [  NUM_LANES-1:0]                  disc_valid_i,
@@ -49,8 +50,6 @@ module bj_bm_bank
     output logic         [        ROW_W:0]                  free_count_o
 );
 
-  localparam int NumSideStreams = NUM_STREAMS / NUM_SIDES;
-  localparam int NumWrite = NUM_STREAMS + NUM_LANES;
   localparam int ReadersW = $clog2(NUM_STREAMS + 1);
 
   typedef enum logic [1:0] {
@@ -60,10 +59,9 @@ module bj_bm_bank
     OP_DISC  = 2'd3
   } op_e;
 
-  logic [NumSideStreams-1:0] exp_req, exp_urgent, exp_gnt;
-  logic [NumSideStreams-1:0] pre_req, pre_urgent, pre_gnt;
-  logic [NumWrite-1:0] write_req, write_gnt;
-  logic write_slot_q;
+  logic [NUM_STREAMS-1:0] wr_here, rd_here;
+  logic [NUM_LANES-1:0] disc_here;
+  logic spare;
   logic [NUM_STREAMS-1:0] rd_pick;
   logic [ReadersW-1:0] readers;
 
@@ -76,6 +74,7 @@ module bj_bm_bank
   bj_class_t aclass_d, aclass_q, aclass2_q;
   logic [FANOUT_W-1:0] fanout_d, fanout_q;
   logic disc_read_d, disc_read_q, disc_read2_q;
+  logic unused_d, unused_q, unused2_q;
   logic [LaneW-1:0] lane_d, lane_q, lane2_q;
   bj_cell_row_t wdata_d, wdata_q;
 
@@ -94,69 +93,37 @@ module bj_bm_bank
 
   // Requests for this bank
   always_comb begin
-    exp_req   = '0;
-    pre_req   = '0;
-    write_req = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (s % 2 == SIDE_EXP) exp_urgent[s/2] = rd_urgent_i[s];
-      else pre_urgent[s/2] = rd_urgent_i[s];
-      if (rd_valid_i[s] && 32'(rd_req_i[s].addr[BANK_W-1:0]) == BANK) begin
-        if (s % 2 == SIDE_EXP) exp_req[s/2] = 1'b1;
-        else pre_req[s/2] = 1'b1;
-      end
-      if (wr_valid_i[s] && 32'(wr_req_i[s].addr[BANK_W-1:0]) == BANK) begin
-        write_req[s] = 1'b1;
-      end
+      rd_here[s] = rd_valid_i[s] && 32'(rd_req_i[s].addr[BANK_W-1:0]) == BANK;
+      wr_here[s] = wr_valid_i[s] && 32'(wr_req_i[s].addr[BANK_W-1:0]) == BANK;
     end
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (disc_valid_i[l] && 32'(disc_cell_i[l][BANK_W-1:0]) == BANK) begin
-        write_req[NUM_STREAMS+l] = 1'b1;
-      end
+      disc_here[l] = disc_valid_i[l] && 32'(disc_cell_i[l][BANK_W-1:0]) == BANK;
     end
   end
 
-  // Odd banks start with a write slot, so half the banks take writes first
-  // in every cycle
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_slot_q <= 1'(BANK % 2);
-    end else begin
-      write_slot_q <= !write_slot_q;
-    end
-  end
-
-  bj_bm_arbiter #(
-      .NUM_EXP  (NumSideStreams),
-      .NUM_PRE  (NumSideStreams),
-      .NUM_WRITE(NumWrite)
-  ) u_arbiter (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .write_slot_i(write_slot_q),
-      .exp_req_i   (exp_req),
-      .exp_urgent_i(exp_urgent),
-      .pre_req_i   (pre_req),
-      .pre_urgent_i(pre_urgent),
-      .write_req_i (write_req),
-      .exp_gnt_o   (exp_gnt),
-      .pre_gnt_o   (pre_gnt),
-      .write_gnt_o (write_gnt)
+  bj_bm_wheel_grant #(
+      .NUM_LANES(NUM_LANES)
+  ) u_grant (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .lane_i     (lane_i),
+      .wr_here_i  (wr_here),
+      .rd_here_i  (rd_here),
+      .disc_here_i(disc_here),
+      .wr_gnt_o   (wr_gnt_o),
+      .rd_gnt_o   (rd_pick),
+      .disc_gnt_o (disc_gnt_o),
+      .spare_o    (spare)
   );
 
   // Grants back to the requesters; readers of the winner's cell ride along
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      rd_pick[s]  = s % 2 == SIDE_EXP ? exp_gnt[s/2] : pre_gnt[s/2];
-      wr_gnt_o[s] = write_gnt[s];
-    end
-    for (int s = 0; s < NUM_STREAMS; s++) begin
       rd_gnt_o[s] = (rd_pick & rd_same_i[s]) != '0;
     end
     readers = '0;
     for (int s = 0; s < NUM_STREAMS; s++) readers += ReadersW'(rd_gnt_o[s]);
-    for (int l = 0; l < NUM_LANES; l++) begin
-      disc_gnt_o[l] = write_gnt[NUM_STREAMS+l];
-    end
   end
 
   // Winning op
@@ -169,6 +136,7 @@ module bj_bm_bank
     aclass_d = '0;
     fanout_d = '0;
     disc_read_d = 1'b0;
+    unused_d = 1'b0;
     lane_d = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
       if (rd_pick[s]) begin
@@ -181,6 +149,7 @@ module bj_bm_bank
       if (wr_gnt_o[s]) begin
         op_d = OP_WRITE;
         row_d = wr_req_i[s].addr[CELL_W-1:BANK_W];
+        unused_d = wr_req_i[s].unused;
       end
     end
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -205,7 +174,8 @@ module bj_bm_bank
   end
 
   // Stage 1: cell RAM access and count read
-  assign ram_req = op_q == OP_WRITE || op_q == OP_READ || (op_q == OP_DISC && disc_read_q);
+  assign ram_req = (op_q == OP_WRITE && !unused_q) || op_q == OP_READ ||
+      (op_q == OP_DISC && disc_read_q);
 
   bj_ram_sp #(
       .DEPTH(BANK_ROWS),
@@ -225,14 +195,14 @@ module bj_bm_bank
       .rst_ni   (rst_ni),
       .read_i   (op_q == OP_READ),
       .reads_i  (reads_q),
-      .clear_i  (op_q == OP_WRITE),
+      .clear_i  (op_q == OP_WRITE && !unused_q),
       .row_i    (row_q),
       .fanout_i (fanout_q),
       .reached_o(reached)
   );
 
   // Stage 2: free and credit
-  assign free_d = reached || op2_q == OP_DISC;
+  assign free_d = reached || op2_q == OP_DISC || (op2_q == OP_WRITE && unused2_q);
 
   bj_bm_free_list u_free_list (
       .clk_i      (clk_i),
@@ -255,6 +225,7 @@ module bj_bm_bank
       aclass_q        <= '0;
       fanout_q        <= '0;
       disc_read_q     <= 1'b0;
+      unused_q        <= 1'b0;
       lane_q          <= '0;
       op2_q           <= OP_NONE;
       row2_q          <= '0;
@@ -262,6 +233,7 @@ module bj_bm_bank
       owner2_q        <= '0;
       aclass2_q       <= '0;
       disc_read2_q    <= 1'b0;
+      unused2_q       <= 1'b0;
       lane2_q         <= '0;
       rsp_mask_q      <= '0;
       ret_valid_q     <= 1'b0;
@@ -278,6 +250,7 @@ module bj_bm_bank
       aclass_q        <= aclass_d;
       fanout_q        <= fanout_d;
       disc_read_q     <= disc_read_d;
+      unused_q        <= unused_d;
       lane_q          <= lane_d;
       op2_q           <= op_q;
       row2_q          <= row_q;
@@ -285,11 +258,12 @@ module bj_bm_bank
       owner2_q        <= owner_q;
       aclass2_q       <= aclass_q;
       disc_read2_q    <= disc_read_q;
+      unused2_q       <= unused_q;
       lane2_q         <= lane_q;
       rsp_mask_q      <= mask2_q;
       ret_valid_q     <= op2_q == OP_DISC && disc_read2_q;
       ret_lane_q      <= lane2_q;
-      credit_valid_q  <= free_d;
+      credit_valid_q  <= free_d && op2_q != OP_WRITE;
       credit_stream_q <= owner2_q;
       credit_aclass_q <= aclass2_q;
     end
@@ -297,7 +271,7 @@ module bj_bm_bank
 
   // Row data needs no reset
   always_ff @(posedge clk_i) begin
-    if (op_d == OP_WRITE) wdata_q <= wdata_d;
+    if (op_d == OP_WRITE && !unused_d) wdata_q <= wdata_d;
     if (op2_q == OP_READ || (op2_q == OP_DISC && disc_read2_q)) row_out_q <= ram_rdata;
   end
 
@@ -312,13 +286,15 @@ module bj_bm_bank
   assign credit_aclass_o = credit_aclass_q;
 
   `BJ_ASSERT(BankOneAccess, $onehot0({rd_pick, wr_gnt_o, disc_gnt_o}))
+  `BJ_ASSERT(BankSpareOnlyIdle, spare |-> ({rd_pick, wr_gnt_o, disc_gnt_o} != '0))
   `BJ_ASSERT(BankGrantMatchesOp, (op_d != OP_NONE) == ({rd_gnt_o, wr_gnt_o, disc_gnt_o} != '0))
   `BJ_ASSERT(BankReadGrantInBank, (rd_gnt_o & ~rd_valid_i) == '0)
   `BJ_ASSERT(BankWriteGrantInBank, (wr_gnt_o & ~wr_valid_i) == '0)
   `BJ_ASSERT(BankDiscGrantInBank, (disc_gnt_o & ~disc_valid_i) == '0)
   `BJ_ASSERT(BankPickGranted, (rd_pick & ~rd_gnt_o) == '0)
   `BJ_ASSERT(BankReadersFit, 32'(readers) < (1 << READ_COUNT_W))
-  `BJ_ASSERT(BankFreeNotOnWrite, free_d |-> op2_q != OP_WRITE)
+  `BJ_ASSERT(BankFreeNotOnWrite, free_d && op2_q == OP_WRITE |-> unused2_q)
+  `BJ_ASSERT(BankUnusedNoRam, op_q == OP_WRITE && unused_q |-> !ram_req)
   `BJ_ASSERT(BankRspFollowsRead, op_q == OP_READ |=> ##1 rsp_mask_q == $past(mask_q, 2))
   `BJ_ASSERT(BankRspOnlyRead, op_q != OP_READ |-> mask_q == '0)
   `BJ_ASSERT_KNOWN(BankOpKnown, op_q)

@@ -1,15 +1,16 @@
-// Discard engine. Each of NUM_LANES lanes takes one frame and frees its cells
-// through the banks like any other op. Cells 0 to 2 come with the request, and
-// a freed cell k from 1 on is also read whenever the frame has a cell k+2,
-// whose address is the row's next2. Two reads per lane are in flight, so a lane frees a long
-// frame at one cell every two cycles and a short one at one cell per cycle.
+// Discard engine. Each lane takes one frame and frees its cells through the
+// banks on its own wheel lane, or on a spare visit. Cells 0 to 2 come with the
+// request, and a freed cell k from 1 on is also read whenever the frame has a
+// cell k+2, whose address is the row's next2. Cells of a frame sit in
+// consecutive banks and the row comes back four cycles before the lane's visit
+// to the bank of cell k+2, so a lane frees a long frame at every visit.
 
 `include "bj_assert.svh"
 
 module bj_bm_discard
   import bj_pkg::*;
 #(
-    parameter int NUM_LANES = 3
+    parameter int NUM_LANES = NUM_DISC_LANES
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,

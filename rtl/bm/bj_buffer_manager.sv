@@ -1,8 +1,9 @@
 // Buffer manager. Eight cell banks each grant one write, read or discard op a
 // cycle, keep read counts and a free list, and push freed cells back to their
-// own free list. The allocator fills the contexts' pre-allocation FIFOs from
-// the free lists, the admission unit keeps the cell counters and pools, and
-// the discard engine frees rejected frames through the bank slots.
+// own free list. The bank wheel decides which lane owns each bank in each
+// cycle. The allocator fills the contexts' pre-allocation FIFOs from the free
+// lists, the admission unit keeps the cell counters and pools, and the
+// discard engine frees rejected frames on its own wheel lanes.
 
 `include "bj_assert.svh"
 
@@ -27,7 +28,6 @@ module bj_buffer_manager
     input  logic         [NUM_STREAMS-1:0]                                  rd_valid_i,
     output logic         [NUM_STREAMS-1:0]                                  rd_ready_o,
     input  bj_rd_req_t   [NUM_STREAMS-1:0]                                  rd_req_i,
-    input  logic         [NUM_STREAMS-1:0]                                  rd_urgent_i,
     output logic         [NUM_STREAMS-1:0]                                  rd_rsp_valid_o,
     output bj_cell_row_t [NUM_STREAMS-1:0]                                  rd_rsp_row_o,
     // Frame discards from commit
@@ -40,11 +40,12 @@ module bj_buffer_manager
     output logic         [  NUM_PORTS-1:0][NUM_CLASSES-1:0][CELL_CNT_W-1:0] class_used_o
 );
 
-  localparam int NumLanes = 3;
+  localparam int NumLanes = NUM_DISC_LANES;
   localparam int LaneW = $clog2(NumLanes);
   localparam int PreCntW = $clog2(PREALLOC_DEPTH + 1);
 
-  // Bank side
+  // Wheel and bank side
+  logic [NUM_BANKS-1:0][LANE_W-1:0] bank_lane;
   logic [NUM_BANKS-1:0][NUM_STREAMS-1:0] bank_wr_gnt;
   logic [NUM_BANKS-1:0][NUM_STREAMS-1:0] bank_rd_gnt;
   logic [NUM_BANKS-1:0][NumLanes-1:0] bank_disc_gnt;
@@ -104,6 +105,12 @@ module bj_buffer_manager
     end
   end
 
+  bj_bm_wheel u_wheel (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .lane_o(bank_lane)
+  );
+
   // Banks
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     bj_bm_bank #(
@@ -112,12 +119,12 @@ module bj_buffer_manager
     ) u_bank (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
+        .lane_i         (bank_lane[b]),
         .wr_valid_i     (wr_valid_i),
         .wr_req_i       (wr_req_i),
         .wr_gnt_o       (bank_wr_gnt[b]),
         .rd_valid_i     (rd_valid_i),
         .rd_req_i       (rd_req_i),
-        .rd_urgent_i    (rd_urgent_i),
         .rd_same_i      (rd_same),
         .rd_gnt_o       (bank_rd_gnt[b]),
         .disc_valid_i   (disc_op_valid),
@@ -227,10 +234,13 @@ module bj_buffer_manager
       .fill_o       (alloc_fill)
   );
 
-  // Admission events
+  // Admission events; an unused cell was never charged
+  logic [NUM_STREAMS-1:0] wr_fire;
+
   always_comb begin
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      charge_valid[s]  = wr_valid_i[s] && wr_ready_o[s];
+      wr_fire[s]       = wr_valid_i[s] && wr_ready_o[s];
+      charge_valid[s]  = wr_fire[s] && !wr_req_i[s].unused;
       charge_aclass[s] = wr_req_i[s].aclass;
       alloc_pop[s]     = alloc_valid_o[s] && alloc_ready_i[s];
     end
@@ -290,7 +300,7 @@ module bj_buffer_manager
     end
     for (int s = 0; s < NUM_STREAMS; s++) begin
       alloc_not_free[s] = alloc_pop[s] && !free_map_q[alloc_cell_o[s][BANK_W-1:0]][alloc_cell_o[s][CELL_W-1:BANK_W]];
-      write_free[s] = charge_valid[s] && free_map_q[wr_req_i[s].addr[BANK_W-1:0]][wr_req_i[s].addr[CELL_W-1:BANK_W]];
+      write_free[s] = wr_fire[s] && free_map_q[wr_req_i[s].addr[BANK_W-1:0]][wr_req_i[s].addr[CELL_W-1:BANK_W]];
       read_free[s] = rd_valid_i[s] && rd_ready_o[s] && free_map_q[rd_req_i[s].addr[BANK_W-1:0]][rd_req_i[s].addr[CELL_W-1:BANK_W]];
     end
   end

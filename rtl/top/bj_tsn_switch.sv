@@ -417,7 +417,6 @@ module bj_tsn_switch
       .rd_valid_i    (rd_valid),
       .rd_ready_o    (rd_ready),
       .rd_req_i      (rd_req),
-      .rd_urgent_i   (rd_urgent),
       .rd_rsp_valid_o(rd_rsp_valid),
       .rd_rsp_row_o  (rd_rsp_row),
       .disc_valid_i  (disc_valid),
@@ -650,6 +649,10 @@ module bj_tsn_switch
   assign unused_ct = ^{rx_ct_prog[MGMT_PORT], rx_ct_stream[MGMT_PORT]};
 
   // Commit reads its pending counts itself, and its port serves the unit testbench
+  // The buffer manager has no urgent reads any more
+  logic unused_urgent;
+  assign unused_urgent = ^rd_urgent;
+
   logic unused_pending;
   assign unused_pending = ^pending;
 

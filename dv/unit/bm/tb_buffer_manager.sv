@@ -7,8 +7,10 @@ module tb_buffer_manager #(
 );
   import bj_pkg::*;
 
-  localparam int ReadWaitMax = 35;
-  localparam int WriteWaitMax = 49;
+  // An express access waits at most one turn of the wheel for its lane's
+  // visit, and a preemptable one may lose that visit once to its express side
+  localparam int ExpWaitMax = WHEEL_LEN - 1;
+  localparam int PreWaitMax = 2 * WHEEL_LEN - 1;
   localparam int CellWaitMax = 27;
   localparam int FillMargin = 64;
   localparam longint CycleLimit = 3_000_000;
@@ -45,7 +47,6 @@ module tb_buffer_manager #(
   logic [NUM_STREAMS-1:0] rd_valid;
   logic [NUM_STREAMS-1:0] rd_ready_o;
   bj_rd_req_t [NUM_STREAMS-1:0] rd_req;
-  logic [NUM_STREAMS-1:0] rd_urgent;
   logic [NUM_STREAMS-1:0] rd_rsp_valid_o;
   bj_cell_row_t [NUM_STREAMS-1:0] rd_rsp_row_o;
   logic disc_valid;
@@ -71,7 +72,6 @@ module tb_buffer_manager #(
       .rd_valid_i    (rd_valid),
       .rd_ready_o    (rd_ready_o),
       .rd_req_i      (rd_req),
-      .rd_urgent_i   (rd_urgent),
       .rd_rsp_valid_o(rd_rsp_valid_o),
       .rd_rsp_row_o  (rd_rsp_row_o),
       .disc_valid_i  (disc_valid),
@@ -153,6 +153,10 @@ module tb_buffer_manager #(
   longint n_pops;
   int max_read_wait[NUM_SIDES];
   int max_write_wait;
+
+  function automatic int wait_max(int s);
+    return s % 2 == SIDE_EXP ? ExpWaitMax : PreWaitMax;
+  endfunction
 
   function automatic int reserve_of(int s);
     return s % 2 == SIDE_EXP ? int'(cfg.reserve_exp) : int'(cfg.reserve_pre);
@@ -244,7 +248,6 @@ module tb_buffer_manager #(
     disc_q.delete();
     wr_valid = '0;
     rd_valid = '0;
-    rd_urgent = '0;
     disc_valid = 1'b0;
     alloc_ready = '0;
     wr_req = '0;
@@ -286,7 +289,6 @@ module tb_buffer_manager #(
     logic [NUM_STREAMS-1:0] wr_valid_n = wr_valid;
     logic [NUM_STREAMS-1:0] rd_valid_n = rd_valid;
     logic [NUM_STREAMS-1:0] alloc_ready_n;
-    logic [NUM_STREAMS-1:0] rd_urgent_n = '0;
     bj_wr_req_t [NUM_STREAMS-1:0] wr_req_n = wr_req;
     bj_rd_req_t [NUM_STREAMS-1:0] rd_req_n = rd_req;
     logic disc_valid_n = disc_valid;
@@ -326,7 +328,7 @@ module tb_buffer_manager #(
       if (wr_valid[s] && wr_ready_o[s]) begin
         int c = int'(wr_req[s].addr);
         bm_frame f = wframe[s];
-        if (wwait[s] > WriteWaitMax) fail($sformatf("stream %0d: write waited %0d", s, wwait[s]));
+        if (wwait[s] > wait_max(s)) fail($sformatf("stream %0d: write waited %0d", s, wwait[s]));
         if (wwait[s] > max_write_wait) max_write_wait = wwait[s];
         wwait[s] = 0;
         if (held[s].size() == 0 || held[s][0] != c || owner[c] != s)
@@ -352,7 +354,7 @@ module tb_buffer_manager #(
       if (rd_valid[s] && rd_ready_o[s]) begin
         bm_frame f = rjobs[s][0];
         int c = int'(rd_req[s].addr);
-        if (rwait[s] > ReadWaitMax) fail($sformatf("stream %0d: read waited %0d", s, rwait[s]));
+        if (rwait[s] > wait_max(s)) fail($sformatf("stream %0d: read waited %0d", s, rwait[s]));
         if (rwait[s] > max_read_wait[s%2]) max_read_wait[s%2] = rwait[s];
         rwait[s] = 0;
         if (owner[c] != OwnerFrame || reads_left[c] <= 0) fail("read of a cell not in a frame");
@@ -475,7 +477,6 @@ module tb_buffer_manager #(
     wr_req <= wr_req_n;
     rd_valid <= rd_valid_n;
     rd_req <= rd_req_n;
-    rd_urgent <= rd_urgent_n;
     disc_valid <= disc_valid_n;
     disc_req <= disc_req_n;
     alloc_ready <= alloc_ready_n;
@@ -690,7 +691,6 @@ module tb_buffer_manager #(
   localparam int OfferLead = 4;
   localparam int WireGap = 20;
   localparam int PoolCap = 4;
-  localparam int UrgentLead = 2;
 
   typedef enum int {
     BUF_IDLE,
@@ -775,7 +775,7 @@ module tb_buffer_manager #(
   int worst_read_wait[NUM_SIDES];
   int worst_write_wait;
   int worst_disc_wait;
-  int disc_wait[3];
+  int disc_wait[NUM_DISC_LANES];
   real worst_slack;
   int worst_fifo[2];
   longint a_frames;
@@ -855,7 +855,7 @@ module tb_buffer_manager #(
       park_valid[s] = 1'b0;
       job_base[s] = 0;
     end
-    for (int l = 0; l < 3; l++) disc_wait[l] = 0;
+    for (int l = 0; l < NUM_DISC_LANES; l++) disc_wait[l] = 0;
     seq_len.delete();
     seq_side.delete();
     for (int p = 0; p < NUM_PORTS; p++) seq_pos[p] = 0;
@@ -1088,18 +1088,6 @@ module tb_buffer_manager #(
     return f.cells.size();
   endfunction
 
-  // A side flags its read urgent while its frame has reads to go and fewer
-  // than UrgentLead rows in its FIFO or on their way back. The preemptable
-  // side of a port is not urgent while the express side sends.
-  function automatic bit side_urgent(int r);
-    int flying = 0;
-    if (cur[r] == null) return 1'b0;
-    if (r % 2 != SIDE_EXP && cur[r-1] != null) return 1'b0;
-    foreach (aflight[r][i]) if (!aflight[r][i].stage) flying++;
-    if (arrived[r].size() + flying >= cells_of(cur[r]) - 2) return 1'b0;
-    return fifo_rows[r] + flying < UrgentLead;
-  endfunction
-
   // One transmit side: staging reads, then frame reads two ahead at line rate
   task automatic side_step(int r, ref logic [NUM_STREAMS-1:0] rd_valid_n,
                            ref bj_rd_req_t [NUM_STREAMS-1:0] rd_req_n);
@@ -1240,7 +1228,7 @@ module tb_buffer_manager #(
       if (wr_valid[s] && wr_ready_o[s]) begin
         int c = int'(wr_req[s].addr);
         int b = awrite[s];
-        if (wwait[s] > WriteWaitMax) fail($sformatf("stream %0d: write waited %0d", s, wwait[s]));
+        if (wwait[s] > wait_max(s)) fail($sformatf("stream %0d: write waited %0d", s, wwait[s]));
         if (wwait[s] > worst_write_wait) worst_write_wait = wwait[s];
         wwait[s] = 0;
         if (owner[c] != OwnerPool) fail("write of a cell not popped");
@@ -1263,7 +1251,7 @@ module tb_buffer_manager #(
         bm_frame f = areq[r].stage ? ajobs[r][areq[r].job-job_base[r]] : cur[r];
         aflight_t fl = areq[r];
         if (r == debug_stream) $display("%0d: side %0d granted cell %0d idx %0d stage %0d after %0d, start %0.1f", cycle, r, c, fl.idx, fl.stage, rwait[r], cur_start[r]);
-        if (rwait[r] > ReadWaitMax) fail($sformatf("stream %0d: read waited %0d", r, rwait[r]));
+        if (rwait[r] > wait_max(r)) fail($sformatf("stream %0d: read waited %0d", r, rwait[r]));
         if (rwait[r] > worst_read_wait[r%2]) worst_read_wait[r%2] = rwait[r];
         rwait[r] = 0;
         if (owner[c] != OwnerFrame || reads_left[c] <= 0) fail("read of a cell not in a frame");
@@ -1301,10 +1289,10 @@ module tb_buffer_manager #(
       n_discards++;
       disc_valid_n = 1'b0;
     end
-    for (int l = 0; l < 3; l++) begin
+    for (int l = 0; l < NUM_DISC_LANES; l++) begin
       if (u_dut.disc_op_valid[l] && !u_dut.disc_op_gnt[l]) begin
         disc_wait[l]++;
-        if (disc_wait[l] > WriteWaitMax) fail($sformatf("discard lane %0d waited %0d", l, disc_wait[l]));
+        if (disc_wait[l] > ExpWaitMax) fail($sformatf("discard lane %0d waited %0d", l, disc_wait[l]));
         if (disc_wait[l] > worst_disc_wait) worst_disc_wait = disc_wait[l];
       end else begin
         disc_wait[l] = 0;
@@ -1316,7 +1304,6 @@ module tb_buffer_manager #(
     logic [NUM_STREAMS-1:0] wr_valid_n = wr_valid;
     logic [NUM_STREAMS-1:0] rd_valid_n = rd_valid;
     logic [NUM_STREAMS-1:0] alloc_ready_n;
-    logic [NUM_STREAMS-1:0] rd_urgent_n;
     bj_wr_req_t [NUM_STREAMS-1:0] wr_req_n = wr_req;
     bj_rd_req_t [NUM_STREAMS-1:0] rd_req_n = rd_req;
     logic disc_valid_n = disc_valid;
@@ -1331,8 +1318,6 @@ module tb_buffer_manager #(
       context_step(s, wr_valid_n, wr_req_n);
     end
     for (int r = 0; r < NUM_STREAMS; r++) side_step(r, rd_valid_n, rd_req_n);
-    // The one-bank run checks the bounds of reads that are not urgent
-    for (int r = 0; r < NUM_STREAMS; r++) rd_urgent_n[r] = !one_bank && side_urgent(r);
 
     if (!disc_valid_n && disc_q.size() != 0) begin
       bm_frame f = disc_q[0];
@@ -1349,7 +1334,6 @@ module tb_buffer_manager #(
     wr_req <= wr_req_n;
     rd_valid <= rd_valid_n;
     rd_req <= rd_req_n;
-    rd_urgent <= rd_urgent_n;
     disc_valid <= disc_valid_n;
     disc_req <= disc_req_n;
     alloc_ready <= alloc_ready_n;
