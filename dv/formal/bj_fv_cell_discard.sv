@@ -1,4 +1,4 @@
-// Cell ownership in the discard engine (bj_bm_discard, three lanes). Commit
+// Cell ownership in the discard engine (bj_bm_discard, four lanes). Commit
 // offers frames of up to six cells whose rows chain by next2, and the harness
 // plays the banks: it grants ops freely and returns the row of a read op
 // three cycles after its grant. We show that each lane frees the cells of its
@@ -9,7 +9,7 @@
 module bj_fv_cell_discard
   import bj_pkg::*;
 #(
-    localparam int NumLanes = 3,
+    localparam int NumLanes = NUM_DISC_LANES,
     localparam int MaxCells = 6,
     localparam int LenW = 3
 ) (

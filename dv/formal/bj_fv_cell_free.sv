@@ -1,15 +1,15 @@
-// Cell ownership on the free side: the eight banks at 32 cells, with their
-// slot arbiters, read counts and free pushes. The harness plays the contexts,
-// commit, the transmit sides and the discard lanes, and keeps the state of
-// every cell in a map. We show that a bank frees a cell exactly two cycles
-// after the grant of its last read or of its discard op, and at no other
-// time, so a stored or discarded cell goes back exactly once. Cells are taken
+// Cell ownership on the free side: the eight banks at 32 cells on the bank
+// wheel, with their grants, read counts and free pushes. The harness plays the
+// contexts, commit, the transmit sides and the discard lanes, and keeps the
+// state of every cell in a map. We show that a bank frees a cell exactly two
+// cycles after the grant of its last read, of its discard op or of its unused
+// cell write, and at no other time, so a cell goes back exactly once. Cells are taken
 // only while free, which the cell_alloc job proves of the allocator.
 
 module bj_fv_cell_free
   import bj_pkg::*;
 #(
-    localparam int NumLanes = 3
+    localparam int NumLanes = NUM_DISC_LANES
 ) (
     input logic                                     clk_i,
     input logic                                     rst_ni,
@@ -18,6 +18,7 @@ module bj_fv_cell_free
     input bj_cell_t   [NUM_STREAMS-1:0]             take_cell_i,
     input logic       [NUM_STREAMS-1:0]             wr_valid_i,
     input bj_cell_t   [NUM_STREAMS-1:0]             wr_addr_i,
+    input logic       [NUM_STREAMS-1:0]             wr_unused_i,
     input logic       [NUM_STREAMS-1:0]             decide_i,
     input logic       [NUM_STREAMS-1:0]             discard_i,
     input logic       [NUM_STREAMS-1:0][       1:0] fanout_i,
@@ -26,7 +27,6 @@ module bj_fv_cell_free
     input bj_cell_t   [NUM_STREAMS-1:0]             rd_addr_i,
     input bj_stream_t [NUM_STREAMS-1:0]             rd_stream_i,
     input bj_class_t  [NUM_STREAMS-1:0]             rd_aclass_i,
-    input logic       [NUM_STREAMS-1:0]             rd_urgent_i,
     // Discard lanes
     input logic       [   NumLanes-1:0]             disc_valid_i,
     input bj_cell_t   [   NumLanes-1:0]             disc_cell_i,
@@ -71,6 +71,7 @@ module bj_fv_cell_free
     for (int s = 0; s < NUM_STREAMS; s++) begin
       wr_req[s] = '0;
       wr_req[s].addr = wr_addr_i[s];
+      wr_req[s].unused = wr_unused_i[s];
       rd_req[s] = '0;
       rd_req[s].addr = rd_addr_i[s];
       rd_req[s].fanout = FANOUT_W'(fanout_q[rd_addr_i[s]]);
@@ -86,7 +87,15 @@ module bj_fv_cell_free
     disc_aclass = '0;
   end
 
-  // Banks, wired as in bj_buffer_manager
+  // Wheel and banks, wired as in bj_buffer_manager
+  logic [NUM_BANKS-1:0][LANE_W-1:0] bank_lane;
+
+  bj_bm_wheel u_wheel (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .lane_o(bank_lane)
+  );
+
   logic [NUM_BANKS-1:0][NUM_STREAMS-1:0] bank_wr_gnt;
   logic [NUM_BANKS-1:0][NUM_STREAMS-1:0] bank_rd_gnt;
   logic [NUM_BANKS-1:0][NumLanes-1:0] bank_disc_gnt;
@@ -110,12 +119,12 @@ module bj_fv_cell_free
     ) u_bank (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
+        .lane_i         (bank_lane[b]),
         .wr_valid_i     (wr_valid_i),
         .wr_req_i       (wr_req),
         .wr_gnt_o       (bank_wr_gnt[b]),
         .rd_valid_i     (rd_valid_i),
         .rd_req_i       (rd_req),
-        .rd_urgent_i    (rd_urgent_i),
         .rd_same_i      (rd_same),
         .rd_gnt_o       (bank_rd_gnt[b]),
         .disc_valid_i   (disc_valid_i),
@@ -170,6 +179,8 @@ module bj_fv_cell_free
   logic [NUM_BANKS-1:0][ROW_W-1:0] grant_row;
   logic [NUM_BANKS-1:0][ReadersW-1:0] grant_readers;
   logic [NUM_BANKS-1:0] grant_last;
+  logic [NUM_BANKS-1:0] grant_unused;
+  logic [NUM_BANKS-1:0] unused1_q, unused2_q;
   logic [NUM_BANKS-1:0] grant_ok;
   logic [NUM_BANKS-1:0][1:0] kind1_q, kind2_q;
   logic [NUM_BANKS-1:0][ROW_W-1:0] row1_q, row2_q;
@@ -184,12 +195,14 @@ module bj_fv_cell_free
       grant_row[b] = '0;
       grant_readers[b] = '0;
       grant_ok[b] = 1'b1;
+      grant_unused[b] = 1'b0;
       read_cell = '0;
       ops = 0;
       for (int s = 0; s < NUM_STREAMS; s++) begin
         if (wr_ready[s] && 32'(wr_addr_i[s][BANK_W-1:0]) == b) begin
           grant_kind[b] = OpWrite;
           grant_row[b] = wr_addr_i[s][CELL_W-1:BANK_W];
+          grant_unused[b] = wr_unused_i[s];
           ops++;
         end
       end
@@ -236,7 +249,9 @@ module bj_fv_cell_free
         state_d[take_cell_i[s]] = CELL_HELD;
         owner_d[take_cell_i[s]] = OwnerW'(s);
       end
-      if (wr_valid_i[s] && wr_ready[s]) state_d[wr_addr_i[s]] = CELL_WRITTEN;
+      if (wr_valid_i[s] && wr_ready[s]) begin
+        state_d[wr_addr_i[s]] = wr_unused_i[s] ? CELL_FREEING : CELL_WRITTEN;
+      end
     end
 
     // Commit stores or discards every written cell of the stream
@@ -274,6 +289,8 @@ module bj_fv_cell_free
       row1_q <= '0;
       readers1_q <= '0;
       last1_q <= '0;
+      unused1_q <= '0;
+      unused2_q <= '0;
       kind2_q <= '0;
       row2_q <= '0;
       readers2_q <= '0;
@@ -289,6 +306,8 @@ module bj_fv_cell_free
       row1_q <= grant_row;
       readers1_q <= grant_readers;
       last1_q <= grant_last;
+      unused1_q <= grant_unused;
+      unused2_q <= unused1_q;
       kind2_q <= kind1_q;
       row2_q <= row1_q;
       readers2_q <= readers1_q;
@@ -353,7 +372,11 @@ module bj_fv_cell_free
         if (32'(g_bank[b].u_bank.fanout_q) != 32'(fanout_q[{row1_q[b], BANK_W'(b)}])) bank_ok[b] = 1'b0;
       end
       if (g_bank[b].u_bank.u_read_count.read_q != (kind2_q[b] == OpRead)) bank_ok[b] = 1'b0;
-      if (g_bank[b].u_bank.u_read_count.clear_q != (kind2_q[b] == OpWrite)) bank_ok[b] = 1'b0;
+      if (kind1_q[b] == OpWrite && g_bank[b].u_bank.unused_q != unused1_q[b]) bank_ok[b] = 1'b0;
+      if (kind2_q[b] == OpWrite && g_bank[b].u_bank.unused2_q != unused2_q[b]) bank_ok[b] = 1'b0;
+      if (g_bank[b].u_bank.u_read_count.clear_q != (kind2_q[b] == OpWrite && !unused2_q[b])) begin
+        bank_ok[b] = 1'b0;
+      end
       if (g_bank[b].u_bank.u_read_count.row_q != g_bank[b].u_bank.row2_q) bank_ok[b] = 1'b0;
       if (kind2_q[b] == OpRead) begin
         if (32'(g_bank[b].u_bank.u_read_count.reads_q) != 32'(readers2_q[b])) bank_ok[b] = 1'b0;
@@ -385,22 +408,27 @@ module bj_fv_cell_free
       if (kind2_q[b] == OpRead && readers2_q[b] == '0) bank_ok[b] = 1'b0;
       if (last1_q[b] && kind1_q[b] != OpRead) bank_ok[b] = 1'b0;
       if (last2_q[b] && kind2_q[b] != OpRead) bank_ok[b] = 1'b0;
+      if (unused1_q[b] && kind1_q[b] != OpWrite) bank_ok[b] = 1'b0;
+      if (unused2_q[b] && kind2_q[b] != OpWrite) bank_ok[b] = 1'b0;
 
       for (int r = 0; r < BANK_ROWS; r++) begin
-        logic in1, in2, fresh;
+        logic in1, in2, fresh, drop1, drop2;
         logic [ReadersW:0] flight;
         logic [ReadersW:0] total;
         logic [1:0] freeing;
         in1 = kind1_q[b] != OpNone && 32'(row1_q[b]) == r;
         in2 = kind2_q[b] != OpNone && 32'(row2_q[b]) == r;
-        fresh = (in1 && kind1_q[b] == OpWrite) || (in2 && kind2_q[b] == OpWrite);
+        drop1 = in1 && kind1_q[b] == OpWrite && unused1_q[b];
+        drop2 = in2 && kind2_q[b] == OpWrite && unused2_q[b];
+        fresh = (in1 && kind1_q[b] == OpWrite && !unused1_q[b]) ||
+            (in2 && kind2_q[b] == OpWrite && !unused2_q[b]);
         flight = '0;
         if (in1 && kind1_q[b] == OpRead) flight += (ReadersW + 1)'(readers1_q[b]);
         if (in2 && kind2_q[b] == OpRead) flight += (ReadersW + 1)'(readers2_q[b]);
         total = flight + (ReadersW + 1)'(left_q[{ROW_W'(r), BANK_W'(b)}]) +
             (fresh ? '0 : (ReadersW + 1)'(count[r]));
-        freeing = 2'(in1 && (last1_q[b] || kind1_q[b] == OpDisc)) +
-            2'(in2 && (last2_q[b] || kind2_q[b] == OpDisc));
+        freeing = 2'(in1 && (last1_q[b] || kind1_q[b] == OpDisc) || drop1) +
+            2'(in2 && (last2_q[b] || kind2_q[b] == OpDisc) || drop2);
 
         case (state_q[{ROW_W'(r), BANK_W'(b)}])
           CELL_WRITTEN: begin
@@ -420,7 +448,9 @@ module bj_fv_cell_free
           end
           CELL_FREEING: begin
             if (freeing != 2'd1) bank_ok[b] = 1'b0;
-            if (!(in1 && kind1_q[b] == OpDisc) && !(in2 && kind2_q[b] == OpDisc)) bank_ok[b] = 1'b0;
+            if (!(in1 && kind1_q[b] == OpDisc) && !(in2 && kind2_q[b] == OpDisc) && !drop1 && !drop2) begin
+              bank_ok[b] = 1'b0;
+            end
           end
           CELL_FREE, CELL_HELD, CELL_DISC: begin
             if (freeing != '0) bank_ok[b] = 1'b0;
@@ -438,7 +468,9 @@ module bj_fv_cell_free
   always_comb begin
     owner_ok = bank_ok == '1 && grant_ok == '1;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (free_valid[b] != (kind2_q[b] == OpDisc || last2_q[b])) owner_ok = 1'b0;
+      if (free_valid[b] != (kind2_q[b] == OpDisc || last2_q[b] || (kind2_q[b] == OpWrite && unused2_q[b]))) begin
+        owner_ok = 1'b0;
+      end
       if (free_valid[b] && free_row[b] != row2_q[b]) owner_ok = 1'b0;
       if (free_valid[b] && !(state_q[{free_row[b], BANK_W'(b)}] inside {CELL_LAST, CELL_FREEING})) begin
         owner_ok = 1'b0;

@@ -8,9 +8,9 @@ module tb_buffer_manager #(
   import bj_pkg::*;
 
   // An express access waits at most one turn of the wheel for its lane's
-  // visit, and a preemptable one may lose that visit once to its express side
+  // visit. A preemptable one has no such bound, because its express side
+  // goes first, so the wheel check below covers it visit by visit.
   localparam int ExpWaitMax = WHEEL_LEN - 1;
-  localparam int PreWaitMax = 2 * WHEEL_LEN - 1;
   localparam int CellWaitMax = 27;
   localparam int FillMargin = 64;
   localparam longint CycleLimit = 3_000_000;
@@ -155,7 +155,7 @@ module tb_buffer_manager #(
   int max_write_wait;
 
   function automatic int wait_max(int s);
-    return s % 2 == SIDE_EXP ? ExpWaitMax : PreWaitMax;
+    return s % 2 == SIDE_EXP ? ExpWaitMax : CycleLimit;
   endfunction
 
   function automatic int reserve_of(int s);
@@ -482,8 +482,71 @@ module tb_buffer_manager #(
     alloc_ready <= alloc_ready_n;
   endtask
 
+  // Wheel model: bank b belongs to lane (t - WHEEL_OFFSET[b]) mod WHEEL_LEN
+  // in cycle t after reset. At the owner's visit the owner's access must win,
+  // express side first, and a visit the owner leaves unused must go to some
+  // access waiting at the bank.
+  int wheel_time;
+  longint n_spare;
+
+  task automatic wheel_check();
+    logic [NUM_BANKS-1:0] any_gnt;
+    logic [NUM_BANKS-1:0] any_req;
+    if (int'(u_dut.u_wheel.pos_q) != wheel_time) fail("wheel position wrong");
+    any_gnt = '0;
+    any_req = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (wr_valid[s]) any_req[wr_req[s].addr[BANK_W-1:0]] = 1'b1;
+      if (rd_valid[s]) any_req[rd_req[s].addr[BANK_W-1:0]] = 1'b1;
+      if (wr_valid[s] && wr_ready_o[s]) any_gnt[wr_req[s].addr[BANK_W-1:0]] = 1'b1;
+      if (rd_valid[s] && rd_ready_o[s]) any_gnt[rd_req[s].addr[BANK_W-1:0]] = 1'b1;
+    end
+    for (int l = 0; l < NUM_DISC_LANES; l++) begin
+      if (u_dut.disc_op_valid[l]) any_req[u_dut.disc_op_cell[l][BANK_W-1:0]] = 1'b1;
+      if (u_dut.disc_op_valid[l] && u_dut.disc_op_gnt[l]) begin
+        any_gnt[u_dut.disc_op_cell[l][BANK_W-1:0]] = 1'b1;
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int lane = (wheel_time + WHEEL_LEN - int'(WHEEL_OFFSET[b])) % WHEEL_LEN;
+      int owner = -1;
+      bit owner_gnt = 1'b0;
+      if (lane < NUM_PORTS) begin
+        for (int side = 0; side < NUM_SIDES && owner < 0; side++) begin
+          int s = NUM_SIDES * lane + side;
+          if (wr_valid[s] && int'(wr_req[s].addr[BANK_W-1:0]) == b) begin
+            owner = s;
+            owner_gnt = wr_ready_o[s];
+          end
+        end
+      end else if (lane < 2 * NUM_PORTS) begin
+        for (int side = 0; side < NUM_SIDES && owner < 0; side++) begin
+          int s = NUM_SIDES * (lane - NUM_PORTS) + side;
+          if (rd_valid[s] && int'(rd_req[s].addr[BANK_W-1:0]) == b) begin
+            owner = s;
+            owner_gnt = rd_ready_o[s];
+          end
+        end
+      end else begin
+        int d = lane - 2 * NUM_PORTS;
+        if (u_dut.disc_op_valid[d] && int'(u_dut.disc_op_cell[d][BANK_W-1:0]) == b) begin
+          owner = d;
+          owner_gnt = u_dut.disc_op_gnt[d];
+        end
+      end
+      if (owner >= 0 && !owner_gnt) fail($sformatf("bank %0d: lane %0d lost its visit", b, lane));
+      if (owner < 0 && any_req[b] && !any_gnt[b]) fail($sformatf("bank %0d: spare visit unused", b));
+      if (owner < 0 && any_gnt[b]) n_spare++;
+      n_checks++;
+    end
+    wheel_time = (wheel_time + 1) % WHEEL_LEN;
+  endtask
+
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (!rst_ni) begin
+      wheel_time = 0;
+    end else begin
+      wheel_check();
       if (align_on) align_step();
       else step();
     end
@@ -1460,6 +1523,7 @@ module tb_buffer_manager #(
     a_sent = 0;
     a_late = 0;
     late_total = 0;
+    n_spare = 0;
     stream_mask_exp = '1;
     stream_mask_pre = '1;
     set_traffic(20, 3, 3, 30, 1, 9, MAX_FRAME_CELLS, 50);
@@ -1643,7 +1707,9 @@ module tb_buffer_manager #(
              n_reads, n_discards, n_trunc);
     $display("%s: %0d admission drops, %0d back-to-back reads, waits %0d/%0d/%0d", NAME,
              n_adm_drops, n_back_to_back, max_read_wait[0], max_read_wait[1], max_write_wait);
-    $display("%s: longest wait for a pre-allocated cell %0d", NAME, worst_cell_wait);
+    $display("%s: longest wait for a pre-allocated cell %0d, %0d spare visits", NAME,
+             worst_cell_wait, n_spare);
+    if (n_spare == 0) fail("no spare visit");
     $display("PASS %s: %0d checks", NAME, n_checks);
     $finish;
   end
