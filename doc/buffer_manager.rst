@@ -14,10 +14,12 @@ admission counters.
 
    * - Module
      - Job
+   * - ``bj_bm_wheel``
+     - Wheel position and the owner lane of every bank
    * - ``bj_bm_bank``
-     - One bank: slot arbiter, cell RAM, read counts, free list, credits
-   * - ``bj_bm_arbiter``
-     - Slot arbitration of one bank
+     - One bank: grant, cell RAM, read counts, free list, credits
+   * - ``bj_bm_wheel_grant``
+     - Owner and spare grant of one bank
    * - ``bj_bm_read_count``
      - Read-modify-write of the per-cell read counts
    * - ``bj_bm_free_list``
@@ -27,18 +29,18 @@ admission counters.
    * - ``bj_bm_admission``
      - Cell counters, pools, ``adm_ok`` and ``alloc_dry``
    * - ``bj_bm_discard``
-     - Frees the cells of discarded frames
+     - Frees the cells of discarded frames on four wheel lanes
 
-Bank slots
-----------
+Bank ops
+--------
 
 Each bank grants one op per cycle. An op is a cell write from one of the 18
 writers, a cell read from one of the 18 readers, or a discard op (a free, with
 or without a read of the row). Every request names one cell, so the eight banks
-arbitrate independently, and ``wr_ready_o`` and ``rd_ready_o`` are the
+decide independently, and ``wr_ready_o`` and ``rd_ready_o`` are the
 combinational grants. A read op also serves every other reader that asks for
 the same cell in the same cycle, so the nine readers of a broadcast cell that
-arrive together take one slot instead of nine. We compare the 18 read
+arrive together take one op instead of nine. We compare the 18 read
 addresses pairwise once in ``bj_buffer_manager`` and each bank ORs the
 winner's row of that matrix into its grants.
 
@@ -50,7 +52,7 @@ The pipeline of an op granted in cycle t is:
    * - Cycle
      - Step
    * - t
-     - Arbitration and grant
+     - Wheel grant
    * - t+1
      - Cell RAM read or write, read count RAM read
    * - t+2
@@ -62,6 +64,12 @@ The pipeline of an op granted in cycle t is:
 Because every read has the same latency, the responses of one stream come back
 in request order.
 
+A write with ``wr_req.unused`` set is an unused cell that a receive context
+gives back (a cell it popped but did not fill). The bank treats it as a write
+op in the grant, but it skips the cell RAM and the read count, and pushes the
+cell onto its free list at t+2 like a discard. It is not charged at the grant
+and not credited at the free, so the counters never see it.
+
 The row data moves through two crossbars of 630-bit rows: every bank selects
 the row of its write winner from the 18 writers, and every reader takes its
 response row from one of the eight banks. The write grant of a bank is
@@ -72,184 +80,100 @@ because for eight inputs the AND-OR form mapped to a few more cells. The two
 crossbars are still most of the unit's cells (see the area section of
 ``doc/timing.rst``).
 
-Arbitration and wait bound
---------------------------
+Bank wheel
+----------
 
-The requesters of a bank form three round-robin groups: the nine express
-readers (even streams), the nine preemptable readers, and the 18 writers with
-the three discard lanes (21 in all). Cycles alternate between write slots and
-read slots, and odd banks start on the other phase than even banks, so in
-every cycle half the banks take writes first. The order in a slot is:
+The banks are shared by 22 lanes on a fixed wheel. Each port has a write lane
+for its two receive contexts and a read lane for its two transmit streams,
+and the discard engine has four lanes of its own:
 
 .. list-table::
    :header-rows: 1
 
-   * - Slot
-     - Order
-   * - Write slot
-     - writes and discards, then reads (an urgent read may go first, see
-       below)
-   * - Read slot
-     - reads, then writes and discards
+   * - Lanes
+     - Owner
+   * - 0 to 8 (``LANE_WRITE0 + p``)
+     - Write streams 2p and 2p+1 of port p
+   * - 9 to 17 (``LANE_READ0 + p``)
+     - Read streams 2p and 2p+1 of port p
+   * - 18 to 21 (``LANE_DISC0 + d``)
+     - Discard engine lane d
 
-A transmit side marks its read urgent (``rd_urgent_i``) while it is close to
-running dry (the rule is in the next section). Urgent reads go ahead of
-every other read, whichever group they belong to, and they share one
-round-robin over the nine ports. The two sides of a port use the same place
-in it, because only the side on the wire may be urgent, so at most nine
-reads are urgent at a bank. Among the reads that are not urgent express
-goes first, except that when a read grant goes to an express reader while a
-preemptable read waits, the next such grant is owed to the preemptable group.
-Under load the two read groups therefore alternate. Urgent grants don't move
-the pointers of the two read groups or the owed grant, so a read that is
-passed over keeps its place. Every slot is used when anything is waiting.
+``bj_bm_wheel`` keeps the position t, which runs from 0 to ``WHEEL_LEN`` - 1
+(21) and starts at 0 after reset. In a cycle at position t, bank b belongs to
+lane (t - ``WHEEL_OFFSET[b]``) mod 22. The offsets are 0, 3, 6, 8, 11, 14, 17
+and 19 for banks 0 to 7, so every bank has exactly one owner in every cycle,
+no lane owns two banks at once, and every lane comes to every bank once per
+turn of 22 cycles, in bank order, two or three cycles after the bank before.
+The owner lanes are registered, so a bank sees a flop and not the offset
+arithmetic.
 
-Urgent reads may also take write slots while writes wait. They do that in
-bursts of up to four stolen slots (``STEAL_MAX``), and a bank starts a new
-burst only after 50 cycles without a steal (``STEAL_WINDOW``), so no 49
-cycles of a bank ever hold more than four stolen slots. A burst of four is
-enough to serve nine urgent reads that arrive together in at most 10 cycles.
+For example, the read lane of port 0 is lane 9. It owns bank 0 at position 9,
+bank 1 at 12, bank 2 at 15, bank 3 at 17, bank 4 at 20, bank 5 at 1 of the
+next turn (23), bank 6 at 26 and bank 7 at 28, and it is back at bank 0 at 31.
+At position 0 the banks belong to lanes 0, 19, 16, 14, 11, 8, 5 and 3, which
+are the write lane of port 0, discard lane 1, the read lanes of ports 7, 5
+and 2, and the write lanes of ports 8, 5 and 3.
 
-That gives these bounds, counted in cycles that a request is held without a
-grant, for every requester of every group aiming at one bank:
+Owner and spare visits
+----------------------
+
+At its lane's visit the owner gets the bank whenever it has an access there:
+
+* A write lane takes the express stream's write if it names a cell of this
+  bank, else the preemptable stream's.
+* A read lane takes the express stream's read first, else the preemptable
+  one, and every other reader asking for the same cell rides along.
+* A discard lane takes its op if the op's cell is in this bank.
+
+When the owner has nothing for this bank, the visit is a spare visit and goes
+to one other access waiting at the bank, round-robin over the 18 writes, the
+18 reads and the four discard ops (40 requesters). Spare visits are part of
+the design: they let a reader or writer whose own visit is far away use a bank
+that would otherwise sit idle, and at light load most accesses are served that
+way. Only the spare round-robin keeps state, and its pointer moves only on a
+spare grant, so a request that is changed before its grant leaves nothing
+behind.
+
+That gives these bounds, counted in cycles that a request waits without a
+grant:
 
 .. list-table::
    :header-rows: 1
 
    * - Requester
      - Longest wait
-     - Why
-   * - Write, discard op
-     - 49 cycles
-     - 20 others and at most 4 stolen slots, one write slot every 2 cycles,
-       plus the phase
-   * - Urgent read, no steal at the bank in the 50 cycles before it
-     - 9 cycles
-     - 8 other ports, four of them in stolen write slots, plus one write slot
-   * - Urgent read
-     - 17 cycles
-     - 8 other ports, one read slot every 2 cycles, plus the phase
-   * - Express or preemptable read, no urgent read
-     - 35 cycles
-     - 8 of its own group and 9 of the other, one read slot every 2 cycles,
-       plus the phase
-   * - Express read, no preemptable or urgent read
-     - 17 cycles
-     - 8 others, read slots only
-   * - Express read, only express reads and none urgent
-     - 8 cycles
-     - 8 others
+   * - Express write or read, discard op
+     - 21 cycles (``WHEEL_LEN`` - 1), its lane's next visit
+   * - Preemptable write or read
+     - 21 cycles while its express side has no access at that bank at the
+       visit; a visit taken by the express side adds a turn
 
-The ``bank_arbiter`` job of ``make formal`` proves every bound of the table
-at full size.
+The preemptable side has no hard bound, but its express side moves to the next
+bank after every grant, because the cells of a frame lie in consecutive banks.
+In the random phases of the unit testbench, where a context's cells land in
+any bank, a preemptable read waited up to 53 cycles and a write up to 42. In
+the run that keeps every cell in bank 0 the express side has an access at
+bank 0 at almost every visit, and the preemptable side waits more than a
+thousand cycles, which bank-order placement rules out in the switch.
 
-The write bound counts the write slots a waiting write can see. It needs the
-20 others and itself, and at most four of the slots are stolen, so the wait
-is 2 x (20 + 4) + 1 = 49 cycles. That holds ``tready`` low for 50 cycles,
-which is 488 octets at 25 Gb/s. With the 16-octet beat in flight that still
-fits the 512-octet MAC receive FIFO, while a fifth stolen slot (51 cycles,
-508 octets) would not.
+Bursts
+------
 
-A read that is not urgent keeps the 35-cycle bound while no urgent read
-arrives. Urgent reads can pass it, so its hard bound grows by up to 2 cycles
-for every urgent read granted at the bank while it waits. Because a side is
-urgent only until it has two rows in hand, that is a few reads per frame
-start and side, and in the storms of the unit testbench no read waits more
-than 15 cycles.
+The cells of a frame are placed in bank order, so cell k+1 is in the bank after
+cell k. A reader or writer that has its next request in its request register
+in the cycle after a grant therefore meets its next bank at its lane's next
+visit, two or three cycles later, and moves one cell per visit, which is eight
+cells per 22 cycles or 0.36 cells per cycle. A 25 Gb/s port needs 0.15.
+Only the first access of a burst waits for its visit, up to 21 cycles.
 
-The old scheme gave express 3 slots in 4 and let 30 low requesters share the
-fourth, which bounded them at 119 cycles. A fixed rotation with a slot per
-requester would give 38 cycles to everybody, and read priority alone would
-leave writes unbounded while readers refill. We chose the alternation because
-it bounds the writes hard at a figure a MAC FIFO can cover and still lets
-reads use every slot the writes leave idle, which at line rate is most of
-them.
-
-The bounds above hold for a burst that aims every requester at one bank. They
-do not repeat from cell to cell, because the allocator hands out the cells of
-a context in bank order, so the cells of a frame sit in consecutive banks and a
-convoy that met in bank b reaches bank b + 1 one by one. At line rate the load
-is about 1.3 writes and 1.3 reads per cycle over eight banks.
-
-Transmit read bounds
---------------------
-
-A 64-octet cell lasts 6.55 cycles at 25 Gb/s. A reader keeps two reads in
-flight, because a row gives the address two cells ahead, so the turnaround of
-a read must stay under the 13.1 cycles of two cells. The turnaround counts the
-cycle in which the read is loaded into the reader's request register, its
-wait at the bank and the 3 cycles from the grant to the row:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Case
-     - Turnaround
-     - Two cells at 25 Gb/s
-   * - Urgent, full steal budget
-     - 1 + 9 + 3 = 13 cycles
-     - 13.1 cycles
-   * - Urgent, budget spent
-     - 1 + 17 + 3 = 21 cycles
-     - 13.1 cycles
-   * - Before this change (18 urgent, read slots only)
-     - 2 + 35 + 3 = 40 cycles
-     - 13.1 cycles
-
-``bj_tx_reader`` keeps to the first row of the table with these rules:
-
-* The read of cell 2 is loaded in the cycle the frame starts, from the
-  staged ``next1``. If a staging read still waits in the request register it
-  moves to a parked register and goes out again after the frame reads, so a
-  start never waits for two grants in a row. The bank sees the request
-  change without a grant, which is harmless because the arbiter keeps no
-  state for a request it has not granted.
-* Every later frame read is loaded in the cycle the row that names it
-  returns (its ``next2`` goes straight into the request register).
-* ``rd_urgent`` is high while the frame has reads left and fewer than three
-  of the reader's rows are in its FIFO, held, or granted and on their way
-  back. It is registered from the next cycle's state, so it is high together
-  with the read it covers.
-* ``bj_tx_adapter`` passes the flag on only while its side has a frame in
-  flight. The preemptable side keeps its flag while an express frame starts,
-  because the MAC goes on taking its beats until it preempts the frame, so
-  both sides of a port can be urgent for a while.
-
-At a frame start cells 0 and 1 come from staging and last 13.1 cycles at
-25 Gb/s. Cell 2 is loaded in the start cycle, waits at most 9 cycles and is
-back 3 cycles after its grant, 13 cycles after the start. Cell 3 follows the
-same way from the cycle cell 2 is granted. A frame whose sides all started
-together meets again only in the bank of cell 2, because the next cells lie
-in the next banks and the convoy leaves each bank one side per cycle. Eight
-rows of read-ahead (52 cycles at 25 Gb/s) cover the rest of the frame.
-
-Each side has two request registers towards the banks, the second one on
-the other side's read stream while that stream has nothing urgent of its
-own (``doc/tx_port.rst``, "Reader"). The two frame reads of a side therefore
-wait at their banks at the same time, and a side whose every read waits the
-full 9 cycles still gets two cells per turnaround. ``tb_tx_port_net`` checks
-this in every run with a case that grants every urgent read after exactly
-9 cycles, and no side runs dry. The ``bank_arbiter_urgent`` proof still
-assumes that the two sides of a port are never urgent together, which the
-reader no longer keeps to, so the case of a port whose two urgent reads meet
-at one bank is covered by simulation only.
-
-The full-budget bound needs the bank to have stolen no write slot in the 50
-cycles before the urgent reads arrive. A side reads a bank once every eight
-cells, which is 52 cycles at 25 Gb/s, so the sides of one convoy come back to
-a bank after its budget has recovered. The argument fails when the cells of
-a frame do not lie in consecutive banks, which happens when banks run out of
-free cells and the allocator skips them. Waits then fall back to the
-17-cycle bound, and a side can run dry. We kept two-ahead pointers and two
-staged cells because the convoy case is the one that failed and the rule
-above fixes it at a cost of 2 cycles of write bound. A hard bound for
-every placement of cells would need four addresses ahead in every row and
-four staged cells, which doubles the staging RAM.
-
-The cut-through reader shares the express read stream of its port
-(``bj_tx_ct_rdmux``) and flags nothing itself. While the side reader of that
-stream is urgent, its flag also covers a cut-through read that holds the
-stream.
+For reads the row of cell k names cell k+2 (``next2``) and comes back
+3 cycles after the grant, while the visit to the bank of cell k+2 comes 4 to
+6 cycles after it. A reader that loads ``next2`` into its request register as
+the row arrives keeps the burst going. A transmit side must cover the first
+wait and the row latency, 24 cycles or 3.7 cells at 25 Gb/s, with rows it
+already holds when the frame starts, and it must read ahead while its FIFO
+has room, because a visit it lets pass comes back only a turn later.
 
 Other receive waits
 -------------------
@@ -300,15 +224,15 @@ served. When the new count
 equals ``rd_req.fanout``, the cell is pushed back onto its bank's free list and
 one cell is credited to ``(rd_req.stream, rd_req.aclass)``. The update is a
 two-stage read-modify-write: stage 1 reads the count and stage 2 adds the
-readers and writes it back. A broadcast frame is read in consecutive slots of one bank, so
+readers and writes it back. A broadcast cell is read by consecutive read lanes in consecutive cycles at one bank, so
 the op in stage 1 reads the RAM in the same cycle as the op ahead of it writes.
 The RAM then returns the old count, and we forward the value written in the
 previous cycle when the rows match. For example, nine reads of one cell in nine
-consecutive slots give counts 1 to 9 and a single free on the ninth, where
+consecutive cycles give counts 1 to 9 and a single free on the ninth, where
 without forwarding the count would stop at 5 and the cell would leak. When the
 nine reads arrive in one cycle they are one op and the count goes from 0 to 9
 at once. The
-count, the free and the credit all happen in the cell's own bank slot, so the
+count, the free and the credit all happen in the op of the cell's own bank, so the
 banks never compete for the free lists or the counters.
 
 Free lists and allocation
@@ -331,7 +255,7 @@ Admission
 ---------
 
 The counters are ``used[s]`` (cells charged to context s), ``class_used[p][c]``
-and ``port_used[p]``. A write charges one cell to the writing stream, its port
+and ``port_used[p]``. A write of a used cell charges one cell to the writing stream, its port
 and ``wr_req.aclass``. A free by read count or by discard credits the stream
 and admission class named in the read or discard request, which is the class
 charged at the write because the class travels with the frame. Cells that a
@@ -363,16 +287,24 @@ Discard engine
 --------------
 
 A discard request carries the first three cells and the cell count. The engine
-has three lanes, and a request goes to the lowest idle lane. A lane issues one
-discard op per cycle to the bank of its next cell. Cell 0 is freed without a
-read. Cell k from 1 on is freed and also read when the frame has a cell k+2,
-because its row's ``next2`` is that cell. The lane thus keeps two reads in
-flight and frees a long frame at one cell every two cycles. A frame of up to
-three cells needs no read at all and is freed at one cell per cycle, so the
-three lanes together take one short frame per cycle, above the worst case of
-about 0.65 frames and 1.3 cells per cycle. The lane stops after ``cells`` cells.
-A discarded cell's read count is not touched, and each freed cell is credited to
-the request's stream and class.
+has four lanes (``NUM_DISC_LANES``), which are wheel lanes 18 to 21, and a
+request goes to the lowest idle lane. A lane offers one discard op at a time,
+for its next cell, and the op waits for the lane's visit to that bank or a
+spare visit. Cells 0 to 2 are known from the request. Cell 0 is freed without
+a read. Cell k from 1 on is freed and also read when the frame has a cell
+k+2, because its row's ``next2`` is that cell. The read and the free are one
+op, so the lane needs no visit of its own for the read. The lane stops after
+``cells`` cells. A discarded cell's read count is not touched, and each freed
+cell is credited to the request's stream and class exactly once, at its free.
+
+Because cells of a frame lie in consecutive banks, the row of cell k comes
+back 3 cycles after its grant and the lane's visit to the bank of cell k+2
+comes 4 to 6 cycles after it, so a lane frees a long frame at every visit,
+0.36 cells per cycle. The four lanes together reach 1.45 cells per cycle,
+which is the ingress rate of 64- and 65-octet frames on all ports, but only
+for frames long enough to keep a lane busy. A short frame first waits for its
+lane's visit to the bank of its cell 0, 11 cycles on average, so 2-cell frames
+go at about 0.57 cells per cycle in all, plus what spare visits add.
 
 Initialization and reset
 ------------------------
@@ -404,39 +336,51 @@ Assertions
 ----------
 
 The unit asserts handshake stability on every interface (a read request may
-change while it waits, but it is never withdrawn), one op per bank and cycle,
-write slots kept for writes except the budgeted urgent steals, urgent reads
-first, the owed read served, read counts that never pass the fanout, counters
-that never go negative,
-and, with ``BJ_ASSERT_ON``, a debug bitmap of free cells that catches a double
-free and a write, read or allocation of a cell in the wrong state.
+change while it waits, but it is never withdrawn), a wheel position in range
+that steps by one, owner lanes that follow the offsets and never meet at two
+banks, bank order two or three cycles apart, one op per bank and cycle, grants
+only to requesters at the bank and to the owner first, no idle bank while an
+access waits, no RAM access for an unused cell, read counts that never pass
+the fanout, counters that never go negative, and, with ``BJ_ASSERT_ON``, a
+debug bitmap of free cells that catches a double free and a write, read or
+allocation of a cell in the wrong state.
 
 Verification
 ------------
 
-``dv/unit/bm/tb_buffer_manager.sv`` checks every handshake against the bounds
-above (49 cycles for writes and discard ops, 35 for reads). Besides its
-random, broadcast, admission, pool-dry and reset phases it runs the worst
-alignment in three ways. In the first every cell of every stream is in bank
-0, and writers, readers and discard lanes ask as fast as they can. No read
-is flagged urgent there, so no write slot is stolen. In the second every
-context takes its cells in bank order from bank 0, every port receives the
-same sequence of frame sizes at line rate, and the readers model a transmit
-side with staging reads, two frame reads in flight, eight rows of read-ahead
-and beats taken at line rate. Each side has a MAC receive FIFO model checked
-against 512 octets at 25 Gb/s and 256 below. This runs at three speed mixes
-(ports 0 to 3 at 25 Gb/s and 4 to 7 at 10 Gb/s, all at 10 Gb/s, and
-25 Gb/s with 1 Gb/s) and once with broadcast only. The third run, aligned
-starts, sends 9,216-octet and 1,518-octet frames from every port to another
-port at 25 Gb/s, so all sides start together with cell 2 of every frame in
-bank 2, and repeats that with the ports skewed by 0, 1, 2, 3, 5, 8 and 13
-cycles. A transmit cell that comes back after the model's line-rate need is
-counted late, and ``tb_bm_storm`` fails on any.
+The ``bank_wheel`` job of ``make formal`` proves the wheel and the grants at
+the formal size (8 lanes, 2 ports): every bank serves the lane of the formula,
+every lane visits every bank exactly once per turn in bank order, and every
+bank grants at most one access, only to requesters at the bank, the owner's
+access first and never none while one waits. ``cell_free`` proves the free
+timing of the eight banks on the wheel, including unused cell writes, and
+``cell_discard`` proves the four discard lanes.
 
-In all three the readers model the rules of the transmit read bounds
-section: cell 2 issued in the start cycle with a waiting staging read
-parked, each later read issued as the row naming it returns, the urgent
-flag, and one side per port on the wire.
+``dv/unit/bm/tb_buffer_manager.sv`` keeps its own wheel position from reset
+and checks every bank in every cycle: at the owner's visit the owner's access
+(express first) must be granted, and a spare visit must go to some waiting
+access. Express accesses and discard ops are also checked against the 21-cycle
+bound. Besides its random, broadcast, admission, pool-dry and reset phases it
+runs the worst alignment in three ways. In the first every cell of every
+stream is in bank 0, and writers, readers and discard lanes ask as fast as
+they can. In the second every context takes its cells in bank order from bank
+0, every port receives the same sequence of frame sizes at line rate, and the
+readers model a transmit side with two staged cells, two frame reads in
+flight, eight rows of read-ahead and beats taken at line rate. Each side has a
+MAC receive FIFO model checked against 512 octets at 25 Gb/s and 256 below.
+This runs at three speed mixes (ports 0 to 3 at 25 Gb/s and 4 to 7 at
+10 Gb/s, all at 10 Gb/s, and 25 Gb/s with 1 Gb/s) and once with broadcast
+only. The third run, aligned starts, sends 9,216-octet and 1,518-octet frames
+from every port to another port at 25 Gb/s from several skews. A transmit
+cell that comes back after the model's line-rate need is counted late, and
+``tb_bm_storm`` fails on any.
+
+The readers of the bench still stage two cells and read cell 2 at the frame
+start, as the transmit side did before the wheel. On the wheel the read of
+cell 2 can wait 21 cycles for its visit, so a few cells come back late (7 at
+seed 1, all within 3 cycles, at frame starts). They are reported by
+``tb_buffer_manager`` and fail ``tb_bm_storm`` until the bench's reader stages
+enough rows for the first visit, as described under "Bursts".
 
 The admission phases compare ``adm_ok_o`` with a model at idle, including
 the shared pool and headroom boundaries, and an overload phase sets the
@@ -448,26 +392,31 @@ truncated or none is refused.
    :header-rows: 1
 
    * - Run
-     - Read wait
+     - Read wait (express/preemptable)
      - Write wait
+     - Discard wait
      - Receive FIFO peak
      - Worst transmit slack
    * - One bank
-     - 35
-     - 41
+     - 21/1068
+     - 1214
+     - 21
      - not modeled
      - not modeled
    * - Storms, all mixes
-     - 9
+     - 14/11
      - 14
-     - 68 octets
-     - 7.1 cycles
-   * - Aligned starts, all skews
      - 11
-     - 12
-     - 76 octets
-     - 8.1 cycles
+     - 94 octets
+     - -0.9 cycles
+   * - Aligned starts, all skews
+     - 14/14
+     - 16
+     - 9
+     - 99 octets
+     - -2.9 cycles
 
-The headroom overload phase refused 257,527 frames at their first beat and
-truncated none, with at least 326 cells free. ``tb_bm_storm`` (four storm
-sets and the aligned starts) was not run on this version.
+The long preemptable waits of the one-bank run are the express side taking
+every visit of its lane, because all cells are in bank 0 there. The headroom
+overload phase refused 260,712 frames at their first beat and truncated
+none, with at least 310 cells free. The run counted 807,731 spare visits.

@@ -1437,27 +1437,18 @@ when CI stopped them two hours later.
        that cell since its write, counted in the harness, meet the fanout,
        with ops on another row in between (DR7). The count logic treats all
        rows alike, so two rows stand for all of them.
-   * - ``bank_arbiter``
-     - ``bj_bm_arbiter``, full size (9 express, 9 preemptable, 21 write and
-       discard requesters)
-     - With requests held until granted, slots alternating from either phase
-       and the urgent flags free except that the two sides of a port are
-       never urgent together, no write or discard op waits more than 49
-       cycles (urgent reads may take at most four write slots in 49 cycles).
-       A read that sees no urgent read waits at most 35 cycles, an express
-       one at most 17 while no preemptable read is raised, and 8 while only
-       express reads are. A read that stays urgent waits at most 17 cycles.
-       These are the bounds of ``doc/buffer_manager.rst``. The harness counts
-       the wait of one requester per group, chosen freely at reset and then
-       held, which covers every requester and keeps the state small enough
-       for PDR. A read that is not urgent while others are has no bound, and
-       the proof states none.
-   * - ``bank_arbiter_urgent``
-     - Same harness with ``BJ_FV_URGENT``
-     - A read that stays urgent, raised when the bank has stolen no write
-       slot in the 50 cycles before, waits at most 9 cycles (RV2). The bound
-       lowered to 8 fails, and so does the arbiter that steals only once its
-       budget is spent (planted fault M81).
+   * - ``bank_wheel``
+     - ``bj_bm_wheel`` and the eight ``bj_bm_wheel_grant`` with ``BJ_FORMAL``
+       (wheel of 8 lanes, 2 ports, 4 discard lanes), free requests
+     - Every bank serves exactly the lane (t - ``WHEEL_OFFSET[b]``) mod
+       ``WHEEL_LEN`` in cycle t after reset, every lane visits every bank
+       exactly once per turn and in bank order, and every bank grants at
+       most one access, only to a requester at that bank, to the owner's
+       access (express before preemptable) whenever the owner has one, and
+       to some requester whenever one waits. PDR and k-induction both prove
+       it in about 20 s. With bank b given the offset of bank b + 1 in a
+       copy of ``bj_bm_wheel`` the proof fails in the base case at step 2,
+       and the owner decode fault M260 fails it too.
    * - ``fwd_arbiter``
      - ``bj_fwd_arbiter``, all 18 receive contexts
      - With headers held until taken, no header of an express context waits
@@ -1477,15 +1468,16 @@ when CI stopped them two hours later.
        cell as another context in that cycle. Frees come from the harness,
        only of cells that were popped.
    * - ``cell_free``
-     - The eight ``bj_bm_bank`` with ``BJ_FORMAL``, free reads, writes,
-       urgent flags and discard ops
+     - The eight ``bj_bm_bank`` on ``bj_bm_wheel`` with ``BJ_FORMAL``, free
+       reads, writes (used or unused) and discard ops
      - A bank pushes a cell onto its free list exactly two cycles after the
        grant of its last read (the read whose readers bring the reads since
-       its write to the fanout) or of its discard op, and at no other time.
+       its write to the fanout), of its discard op or of its unused cell
+       write, and at no other time.
        Contexts take only free cells and write their own, and the transmit
        sides read only stored cells, never more often than the fanout.
    * - ``cell_discard``
-     - ``bj_bm_discard`` (3 lanes), frames of 1 to 6 cells (two chain
+     - ``bj_bm_discard`` (4 lanes), frames of 1 to 6 cells (two chain
        reads in flight), free grants
      - Each lane frees the cells of its own frame in order, each exactly
        once, following the ``next2`` chain, and goes idle only after the
@@ -1741,6 +1733,9 @@ each failed there.
      - A tail drop follows the threshold check only, so a copy refused
        because the pool is dry is not flagged
      - Fails in the base case at step 16, after the pool has run dry
+   * - ``bank_wheel``
+     - Bank b takes the offset of bank b + 1 in ``bj_bm_wheel``
+     - Fails in the base case at step 2, on the owner lane of bank 0
    * - ``cell_alloc``
      - The allocator asks a bank for a cell without checking that the
        stream's pre-allocation FIFO has room, so a cell leaves the free list

@@ -20,6 +20,8 @@ module bj_bm_admission
     input  logic       [NUM_STREAMS-1:0]                                  charge_valid_i,
     input  bj_class_t  [NUM_STREAMS-1:0]                                  charge_aclass_i,
     input  logic       [NUM_STREAMS-1:0]                                  alloc_pop_i,
+    // Held cells given back unused, never charged
+    input  logic       [NUM_STREAMS-1:0]                                  release_valid_i,
     input  logic       [  NUM_BANKS-1:0]                                  credit_valid_i,
     input  bj_stream_t [  NUM_BANKS-1:0]                                  credit_stream_i,
     input  bj_class_t  [  NUM_BANKS-1:0]                                  credit_aclass_i,
@@ -53,6 +55,7 @@ module bj_bm_admission
   logic [NUM_STREAMS-1:0] charge_q;
   bj_class_t [NUM_STREAMS-1:0] charge_aclass_q;
   logic [NUM_STREAMS-1:0] pop_q;
+  logic [NUM_STREAMS-1:0] release_q;
 
   // Counters
   count_t [NUM_STREAMS-1:0] used_d, used_q;
@@ -92,7 +95,7 @@ module bj_bm_admission
         if (credit_valid_i[b] && 32'(credit_stream_i[b]) == s) credits = credits + 1'b1;
       end
       used_d[s] = used_q[s] + count_t'(charge_q[s]) - count_t'(credits);
-      held_d[s] = held_q[s] + count_t'(pop_q[s]) - count_t'(charge_q[s]);
+      held_d[s] = held_q[s] + count_t'(pop_q[s]) - count_t'(charge_q[s]) - count_t'(release_q[s]);
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
       logic [EventW-1:0] port_credits;
@@ -129,6 +132,7 @@ module bj_bm_admission
       charge_q        <= '0;
       charge_aclass_q <= '0;
       pop_q           <= '0;
+      release_q       <= '0;
       used_q          <= '0;
       held_q          <= '0;
       class_used_q    <= '0;
@@ -137,6 +141,7 @@ module bj_bm_admission
       charge_q        <= charge_valid_i;
       charge_aclass_q <= charge_aclass_i;
       pop_q           <= alloc_pop_i;
+      release_q       <= release_valid_i;
       used_q          <= used_d;
       held_q          <= held_d;
       class_used_q    <= class_used_d;

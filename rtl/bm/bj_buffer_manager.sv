@@ -82,6 +82,7 @@ module bj_buffer_manager
   logic [NUM_STREAMS-1:0] charge_valid;
   bj_class_t [NUM_STREAMS-1:0] charge_aclass;
   logic [NUM_STREAMS-1:0] alloc_pop;
+  logic [NUM_STREAMS-1:0] release_valid;
 
   logic init_done_q;
 
@@ -241,6 +242,7 @@ module bj_buffer_manager
     for (int s = 0; s < NUM_STREAMS; s++) begin
       wr_fire[s]       = wr_valid_i[s] && wr_ready_o[s];
       charge_valid[s]  = wr_fire[s] && !wr_req_i[s].unused;
+      release_valid[s] = wr_fire[s] && wr_req_i[s].unused;
       charge_aclass[s] = wr_req_i[s].aclass;
       alloc_pop[s]     = alloc_valid_o[s] && alloc_ready_i[s];
     end
@@ -253,6 +255,7 @@ module bj_buffer_manager
       .charge_valid_i (charge_valid),
       .charge_aclass_i(charge_aclass),
       .alloc_pop_i    (alloc_pop),
+      .release_valid_i(release_valid),
       .credit_valid_i (credit_valid),
       .credit_stream_i(credit_stream),
       .credit_aclass_i(credit_aclass),

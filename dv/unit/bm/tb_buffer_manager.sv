@@ -137,6 +137,7 @@ module tb_buffer_manager #(
   int fanout_max;
   int len_max;
   int short_pct;
+  int unused_pct;
   int stream_mask_exp;
   int stream_mask_pre;
 
@@ -151,6 +152,7 @@ module tb_buffer_manager #(
   longint n_adm_drops;
   longint n_back_to_back;
   longint n_pops;
+  longint n_unused;
   int max_read_wait[NUM_SIDES];
   int max_write_wait;
 
@@ -325,7 +327,18 @@ module tb_buffer_manager #(
 
     // Writes
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (wr_valid[s] && wr_ready_o[s]) begin
+      if (wr_valid[s] && wr_ready_o[s] && wr_req[s].unused) begin
+        // An unused cell goes straight back to the free cells, uncharged
+        int c = int'(wr_req[s].addr);
+        if (wwait[s] > wait_max(s)) fail($sformatf("stream %0d: write waited %0d", s, wwait[s]));
+        wwait[s] = 0;
+        if (held[s].size() == 0 || held[s][0] != c || owner[c] != s)
+          fail("unused write of a cell not held");
+        void'(held[s].pop_front());
+        owner[c] = OwnerFree;
+        wr_valid_n[s] = 1'b0;
+        n_unused++;
+      end else if (wr_valid[s] && wr_ready_o[s]) begin
         int c = int'(wr_req[s].addr);
         bm_frame f = wframe[s];
         if (wwait[s] > wait_max(s)) fail($sformatf("stream %0d: write waited %0d", s, wwait[s]));
@@ -397,9 +410,17 @@ module tb_buffer_manager #(
       if (used[s] + held[s].size() >= reserve_of(s)) over_reserve_cycle[s] = cycle;
     end
 
-    // Writers
+    // Writers; an idle context sometimes gives a held cell back unused
     for (int s = 0; s < NUM_STREAMS; s++) begin
       bit allowed = s % 2 == SIDE_EXP ? stream_mask_exp[s/2] : stream_mask_pre[s/2];
+      if (!wbusy[s] && !wr_valid_n[s] && writers_on && allowed && held[s].size() != 0 &&
+          $urandom_range(0, 99) < unused_pct) begin
+        wr_valid_n[s] = 1'b1;
+        wr_req_n[s] = '0;
+        wr_req_n[s].unused = 1'b1;
+        wr_req_n[s].addr = bj_cell_t'(held[s][0]);
+        wr_req_n[s].aclass = bj_class_t'($urandom_range(0, NUM_CLASSES - 1));
+      end
       if (!wbusy[s] && !wr_valid_n[s] && writers_on && allowed && held[s].size() != 0 &&
           $urandom_range(
               0, 99
@@ -437,6 +458,7 @@ module tb_buffer_manager #(
             n_checks++;
           end
           wr_valid_n[s] = 1'b1;
+          wr_req_n[s].unused = 1'b0;
           wr_req_n[s].addr = bj_cell_t'(held[s][0]);
           wr_req_n[s].aclass = bj_class_t'(wframe[s].aclass);
           wr_req_n[s].row = random_row(idx, wlen[s], wframe[s], s);
@@ -1118,6 +1140,7 @@ module tb_buffer_manager #(
           int c = cq[s].pop_front();
           int cell_oct = frame_end ? aoctets[s] - idx * CELL_OCTETS : CELL_OCTETS;
           afrm[s].cells.push_back(c);
+          abuf_req[s][b].unused = 1'b0;
           abuf_req[s][b].addr = bj_cell_t'(c);
           abuf_req[s][b].aclass = bj_class_t'(afrm[s].aclass);
           abuf_req[s][b].row = align_row(s, idx, cell_oct, frame_end);
@@ -1524,6 +1547,8 @@ module tb_buffer_manager #(
     a_late = 0;
     late_total = 0;
     n_spare = 0;
+    n_unused = 0;
+    unused_pct = 0;
     stream_mask_exp = '1;
     stream_mask_pre = '1;
     set_traffic(20, 3, 3, 30, 1, 9, MAX_FRAME_CELLS, 50);
@@ -1541,12 +1566,15 @@ module tb_buffer_manager #(
       $finish;
     end
 
-    // Random traffic: every stream writes, reads and discards
+    // Random traffic: every stream writes, reads, discards and gives cells back
     set_traffic(5, 12, 1, 30, 1, 4, MAX_FRAME_CELLS, 50);
+    unused_pct = 4;
     writers_on = 1'b1;
     run(20_000);
     drain();
     check_empty("random traffic");
+    unused_pct = 0;
+    if (n_unused == 0) fail("no unused cell written");
 
     // Broadcast: nine readers take every cell back to back
     set_traffic(10, 0, 0, 10, 9, 9, 16, 30);
@@ -1703,8 +1731,8 @@ module tb_buffer_manager #(
     aligned_starts();
     if (late_total != 0) $display("%s: %0d late transmit cells", NAME, late_total);
 
-    $display("%s: %0d frames, %0d reads, %0d discards, %0d truncated", NAME, n_frames,
-             n_reads, n_discards, n_trunc);
+    $display("%s: %0d frames, %0d reads, %0d discards, %0d truncated, %0d unused cells", NAME,
+             n_frames, n_reads, n_discards, n_trunc, n_unused);
     $display("%s: %0d admission drops, %0d back-to-back reads, waits %0d/%0d/%0d", NAME,
              n_adm_drops, n_back_to_back, max_read_wait[0], max_read_wait[1], max_write_wait);
     $display("%s: longest wait for a pre-allocated cell %0d, %0d spare visits", NAME,
