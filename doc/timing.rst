@@ -782,6 +782,43 @@ cells until writers or readers share select lanes, for example one write
 lane per port for its two receive contexts. That changes the write
 arbitration and its wait bound, so it needs its own review and proof.
 
+``make synth-unit UNIT=bj_buffer_manager`` on commit a003497, the first with
+the bank wheel in place of the slot arbiters (Yosys about 8 minutes, two
+cores, on a loaded machine), gives the figures below. The later commits of
+the wheel only add a release input of 18 bits to admission.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Cells
+     - Budget
+     - WNS netlist
+     - WNS buffered
+     - Hold WNS
+     - Largest submodules (cells, own logic)
+   * - ``bj_buffer_manager``
+     - a003497
+     - 349,965 (398,580 buffered)
+     - 300,000
+     - -54
+     - 339
+     - 67
+     - the unit's top level 147,445, the eight banks 129,781 (15,170 to
+       17,280 each, plus 690 for each spare round-robin), admission 42,415
+
+The unit is 23,983 cells larger than with the slot arbiters and 49,965 over
+the budget. The netlist's worst path is the same as before, from a bank's read
+count row through the fanout compare and the free push into its free list
+(30 cells), and it comes out at -54 ps before buffering, where the 35-way
+fanout of the row flop is not yet buffered. After ``repair_design`` the WNS is
+339 ps with a TNS of 0, on ``wr_req_i`` through the wheel grant to
+``rd_ready_o`` (36 cells). The wheel grant itself is a 40-way round-robin and
+an owner decode per bank, but every bank still selects its write row from
+all 18 writers, because a spare visit may go to any of them, and that select
+and the read row select keep the unit above the budget.
+
 Whole switch
 ~~~~~~~~~~~~
 
