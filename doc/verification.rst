@@ -1409,6 +1409,17 @@ early, and the run that reaches a far swap through a step
 (``tb_gate_far_step``) is a known failure, so M256 is waived in
 ``dv/mutants/waivers.txt``.
 
+The bank wheel's rows were run the same way, on a copy of the table holding
+only them. M260 (a read lane's express access decoded from the write lane)
+fails the ``bank_wheel`` proof, M261 (reads and writes swapped in the spare
+round-robin's requests) and M262 (every discard lane decoded as lane 0) fail
+``tb_buffer_manager`` on the bank's grant assertions, M263 (an unused
+cell charged to admission) fails it on admission's held count going negative,
+and M264 (an unused cell never freed) on the free cell count at idle. All five
+were killed. The rows of the slot arbiter
+(M80, M81) and of the read count clear (M19), whose lines are gone, left the
+table.
+
 Proofs
 ------
 

@@ -169,7 +169,7 @@ module bj_bm_bank
   always_comb begin
     wdata_d = '0;
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      wdata_d = wdata_d | ({$bits(bj_cell_row_t){wr_gnt_o[s]}} & wr_req_i[s].row);
+      wdata_d = wdata_d | ({$bits(bj_cell_row_t) {wr_gnt_o[s]}} & wr_req_i[s].row);
     end
   end
 

@@ -7,9 +7,9 @@
 module bj_bm_wheel
   import bj_pkg::*;
 (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
-    output logic [NUM_BANKS-1:0][    LANE_W-1:0] lane_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    output logic [NUM_BANKS-1:0][LANE_W-1:0] lane_o
 );
 
   logic [WHEEL_W-1:0] pos_d, pos_q;
@@ -37,6 +37,8 @@ module bj_bm_wheel
   `BJ_ASSERT(WheelPosNext, ##1 32'(pos_q) == (32'($past(pos_q)) + 1) % WHEEL_LEN)
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_checks
     `BJ_ASSERT(WheelLaneInRange, 32'(lane_q[b]) < WHEEL_LEN)
+    // Every lane comes to the bank once per turn
+    `BJ_ASSERT(WheelLaneSteps, ##1 32'(lane_q[b]) == (32'($past(lane_q[b])) + 1) % WHEEL_LEN)
     `BJ_ASSERT(WheelLaneOfPos,
                32'(lane_q[b]) == (32'(pos_q) + WHEEL_LEN - 32'(WHEEL_OFFSET[b])) % WHEEL_LEN)
     for (genvar c = b + 1; c < NUM_BANKS; c++) begin : g_pair

@@ -82,6 +82,7 @@ module bj_bm_wheel_grant
   `BJ_ASSERT(GrantOnlyHere, (pick & ~spare_req) == '0)
   `BJ_ASSERT(GrantOwnerFirst, owner_has |-> pick == {own_disc, own_rd, own_wr})
   `BJ_ASSERT(GrantBusy, spare_req != '0 |-> pick != '0)
+  `BJ_ASSERT(GrantSpare, spare_o == (!owner_has && spare_req != '0))
   `BJ_ASSERT(GrantSpareIdx, spare_valid |-> spare_pick[spare_idx])
   `BJ_ASSERT(GrantLaneInRange, 32'(lane_i) < WHEEL_LEN)
 
