@@ -260,7 +260,9 @@ and ``wr_req.aclass``. A free by read count or by discard credits the stream
 and admission class named in the read or discard request, which is the class
 charged at the write because the class travels with the frame. Cells that a
 context has popped but not yet written are tracked as ``held[s]`` and are not
-charged.
+charged. An unused cell write takes its cell out of ``held[s]`` without a
+charge (``release_valid_i`` of ``bj_bm_admission``), and its free two cycles
+later brings no credit.
 
 ``adm_ok_o[s][c]`` is high when ``used[s] < reserve(s)``, or when
 ``port_used[p] < adm_threshold`` of the port, ``class_used[p][c] <
