@@ -152,7 +152,7 @@ grant:
 The preemptable side has no hard bound, but its express side moves to the next
 bank after every grant, because the cells of a frame lie in consecutive banks.
 In the random phases of the unit testbench, where a context's cells land in
-any bank, a preemptable read waited up to 53 cycles and a write up to 42. In
+any bank, a preemptable read waited up to 56 cycles and a write up to 46. In
 the run that keeps every cell in bank 0 the express side has an access at
 bank 0 at almost every visit, and the preemptable side waits more than a
 thousand cycles, which bank-order placement rules out in the switch.
@@ -367,7 +367,7 @@ runs the worst alignment in three ways. In the first every cell of every
 stream is in bank 0, and writers, readers and discard lanes ask as fast as
 they can. In the second every context takes its cells in bank order from bank
 0, every port receives the same sequence of frame sizes at line rate, and the
-readers model a transmit side with two staged cells, two frame reads in
+readers model a transmit side with four staged cells, two frame reads in
 flight, eight rows of read-ahead and beats taken at line rate. Each side has a
 MAC receive FIFO model checked against 512 octets at 25 Gb/s and 256 below.
 This runs at three speed mixes (ports 0 to 3 at 25 Gb/s and 4 to 7 at
@@ -377,12 +377,11 @@ from every port to another port at 25 Gb/s from several skews. A transmit
 cell that comes back after the model's line-rate need is counted late, and
 ``tb_bm_storm`` fails on any.
 
-The readers of the bench still stage two cells and read cell 2 at the frame
-start, as the transmit side did before the wheel. On the wheel the read of
-cell 2 can wait 21 cycles for its visit, so a few cells come back late (7 at
-seed 1, all within 3 cycles, at frame starts). They are reported by
-``tb_buffer_manager`` and fail ``tb_bm_storm`` until the bench's reader stages
-enough rows for the first visit, as described under "Bursts".
+The readers stage four cells, because the first frame read of a frame can
+wait 21 cycles for its visit and its row comes 3 cycles after that, 25 cycles
+against the 26.2 cycles that four cells last at 25 Gb/s. With the two staged
+cells of the reader before the wheel, 7 cells came back late at seed 1, all
+of them cell 2 or 3 of a frame and at most 2.9 cycles late.
 
 The admission phases compare ``adm_ok_o`` with a model at idle, including
 the shared pool and headroom boundaries, and an overload phase sets the
@@ -400,25 +399,26 @@ truncated or none is refused.
      - Receive FIFO peak
      - Worst transmit slack
    * - One bank
-     - 21/1068
-     - 1214
+     - 21/1036
+     - 1199
      - 21
      - not modeled
      - not modeled
    * - Storms, all mixes
-     - 14/11
-     - 14
-     - 11
-     - 94 octets
-     - -0.9 cycles
+     - 13/14
+     - 15
+     - 12
+     - 78 octets
+     - 15.2 cycles
    * - Aligned starts, all skews
      - 14/14
-     - 16
-     - 9
-     - 99 octets
-     - -2.9 cycles
+     - 17
+     - 10
+     - 107 octets
+     - 8.2 cycles
 
 The long preemptable waits of the one-bank run are the express side taking
 every visit of its lane, because all cells are in bank 0 there. The headroom
-overload phase refused 260,712 frames at their first beat and truncated
-none, with at least 310 cells free. The run counted 807,731 spare visits.
+overload phase refused 259,875 frames at their first beat and truncated
+none, with at least 316 cells free. The run wrote 890 unused cells and
+counted 795,951 spare visits.

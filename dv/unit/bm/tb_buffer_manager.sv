@@ -770,6 +770,9 @@ module tb_buffer_manager #(
   // ---------------------------------------------------------------------
 
   localparam int ReadAhead = 8;
+  // A side stages four cells before a frame starts, which covers the wait
+  // for its lane's first visit and the row latency at 25 Gb/s
+  localparam int StageCells = 4;
   localparam int PendMax = 2;
   localparam int StageAhead = 2;
   localparam int JobsMax = 3;
@@ -1184,14 +1187,14 @@ module tb_buffer_manager #(
     // Rows leave the FIFO when the fetcher starts the cell before them
     if (cur[r] != null) begin
       while (popped[r] < arrived[r].size() && (one_bank ||
-             now >= cur_start[r] + real'(BEATS_PER_CELL * (popped[r] + 1)) * beat_time[p] -
+             now >= cur_start[r] + real'(BEATS_PER_CELL * (popped[r] + StageCells - 1)) * beat_time[p] -
              real'(OfferLead - 1))) begin
         popped[r]++;
         fifo_rows[r]--;
       end
 
       // Frame done once its last beat is due and its rows are used
-      if (popped[r] == cells_of(cur[r]) - 2 || cells_of(cur[r]) <= 2) begin
+      if (popped[r] == cells_of(cur[r]) - StageCells || cells_of(cur[r]) <= StageCells) begin
         int beats = (cur[r].len + KEEP_W - 1) / KEEP_W;
         real end_time = cur_start[r] + real'(beats) * beat_time[p];
         if (one_bank || now >= end_time) begin
@@ -1207,7 +1210,7 @@ module tb_buffer_manager #(
     starting = 1'b0;
     if (cur[r] == null && cur[r^1] == null && ajobs[r].size() != 0 && now >= next_start[r] &&
         now >= next_start[r^1] &&
-        stg_done[r][0] == (cells_of(ajobs[r][0]) < 2 ? cells_of(ajobs[r][0]) : 2)) begin
+        stg_done[r][0] == (cells_of(ajobs[r][0]) < StageCells ? cells_of(ajobs[r][0]) : StageCells)) begin
       cur[r] = ajobs[r].pop_front();
       void'(stg_issued[r].pop_front());
       void'(stg_done[r].pop_front());
@@ -1219,13 +1222,13 @@ module tb_buffer_manager #(
       fifo_rows[r] = 0;
       addr_idx[r].delete();
       addr_avail[r].delete();
-      for (int k = 2; k < 4 && k < cells_of(cur[r]); k++) begin
+      for (int k = StageCells; k < StageCells + 2 && k < cells_of(cur[r]); k++) begin
         addr_idx[r].push_back(k);
         addr_avail[r].push_back(cycle);
       end
 
-      // A staging read still waiting steps aside for cell 2
-      if (rd_valid_n[r] && areq[r].stage && !park_valid[r] && cells_of(cur[r]) > 2) begin
+      // A staging read still waiting steps aside for the first frame read
+      if (rd_valid_n[r] && areq[r].stage && !park_valid[r] && cells_of(cur[r]) > StageCells) begin
         parked[r] = areq[r];
         park_valid[r] = 1'b1;
         rd_valid_n[r] = 1'b0;
@@ -1248,7 +1251,7 @@ module tb_buffer_manager #(
         rd_valid_n[r] = 1'b1;
       end else if (rstage_pend[r] < PendMax) begin
         for (int j = 0; j < StageAhead && j < ajobs[r].size() && !rd_valid_n[r]; j++) begin
-          int want = cells_of(ajobs[r][j]) < 2 ? cells_of(ajobs[r][j]) : 2;
+          int want = cells_of(ajobs[r][j]) < StageCells ? cells_of(ajobs[r][j]) : StageCells;
           if (stg_issued[r][j] < want) begin
             areq[r] = '{due: 0, addr: ajobs[r][j].cells[stg_issued[r][j]], stage: 1'b1,
                         job: job_base[r] + j, idx: stg_issued[r][j]};
