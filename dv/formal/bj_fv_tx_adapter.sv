@@ -53,7 +53,6 @@ module bj_fv_tx_adapter
   logic [NUM_CLASSES-1:0] pop;
   logic [NUM_SIDES-1:0] rd_valid;
   bj_rd_req_t [NUM_SIDES-1:0] rd_req;
-  logic [NUM_SIDES-1:0] rd_urgent;
   logic [NUM_SIDES-1:0] rsp_valid;
   bj_cell_row_t [NUM_SIDES-1:0] rsp_row;
   logic [NUM_SIDES-1:0] tx_valid;
@@ -120,7 +119,6 @@ module bj_fv_tx_adapter
       .rd_valid_o    (rd_valid),
       .rd_ready_i    (rd_ready_i),
       .rd_req_o      (rd_req),
-      .rd_urgent_o   (rd_urgent),
       .rd_rsp_valid_i(rsp_valid),
       .rd_rsp_row_i  (rsp_row),
       .tx_valid_o    (tx_valid),
@@ -338,7 +336,7 @@ module bj_fv_tx_adapter
 `endif
 
   logic unused;
-  assign unused = ^{pop, rd_urgent, tx_host, tx_first, held, front_desc, side_desc, ct_claimed,
+  assign unused = ^{pop, tx_host, tx_first, held, front_desc, side_desc, ct_claimed,
                     ct_busy, rd_req, rd_valid};
 
 endmodule

@@ -1,6 +1,7 @@
 // Formal harness of the express side's frame path (bj_tx_fetch into
 // bj_tx_editor, wired as in bj_tx_adapter) for stored frames. The staging
-// RAM copy of the side answers every fetch one cycle later, the reader hands
+// RAM copy of the side answers every fetch one cycle later for the staged
+// rows (any count the start rule allows), the reader hands
 // over the later cells whenever it likes, and only the octet count and the
 // last flag of each row follow the frame, every other row and payload bit is
 // free. We count the wait exactly as bj_tx_assert_express does and show that
@@ -22,13 +23,14 @@ module bj_fv_tx_express
     input logic     [VID_W-1:0] start_vid_i,
     input logic     [PCP_W-1:0] start_pcp_i,
     input logic                 start_yellow_i,
+    input logic     [FRAME_CELLS_W-1:0] start_staged_i,
     input bj_cell_row_t         stage_row_i,
     input logic                 cell_valid_i,
     input bj_cell_row_t         cell_row_i,
     input logic                 tx_ready_i
 );
 
-  localparam int TagW = CLASS_W + 2;
+  localparam int TagW = TX_STAGE_TAG_W;
   localparam int WaitW = 4;
 
   logic [FRAME_CELLS_W-1:0] start_cells;
@@ -67,6 +69,7 @@ module bj_fv_tx_express
       .start_class_i(start_class_i),
       .start_entry_i(start_entry_i),
       .start_cells_i(start_cells),
+      .start_staged_i(start_staged_i),
       .stage_valid_o(stage_valid),
       .stage_tag_o  (stage_tag),
       .stage_done_o (stage_done),
@@ -124,7 +127,8 @@ module bj_fv_tx_express
   logic [LEN_W-1:0] len_q;
   logic [FRAME_CELLS_W-1:0] cells_q;
   logic [FRAME_CELLS_W-1:0] taken_q;
-  logic stage_cell_q;
+  logic [FRAME_CELLS_W-1:0] staged_q;
+  logic [TX_CELL_IDX_W-1:0] stage_cell_q;
   logic busy_q;
   logic pending_q;
 
@@ -132,20 +136,22 @@ module bj_fv_tx_express
     if (!rst_ni) begin
       len_q <= '0;
       cells_q <= '0;
-      taken_q <= FRAME_CELLS_W'(2);
-      stage_cell_q <= 1'b0;
+      taken_q <= '0;
+      staged_q <= '0;
+      stage_cell_q <= '0;
       busy_q <= 1'b0;
       pending_q <= 1'b0;
     end else begin
       if (start_i) begin
         len_q <= start_len_i;
         cells_q <= start_cells;
+        staged_q <= start_staged_i;
       end
 
-      if (start_i) taken_q <= FRAME_CELLS_W'(2);
+      if (start_i) taken_q <= start_staged_i;
       else if (cell_valid_i && cell_ready) taken_q <= taken_q + 1'b1;
 
-      if (stage_valid) stage_cell_q <= stage_tag[0];
+      if (stage_valid) stage_cell_q <= stage_tag[TX_CELL_IDX_W-1:0];
 
       if (start_i) busy_q <= 1'b1;
       else if (done) busy_q <= 1'b0;
@@ -173,6 +179,8 @@ module bj_fv_tx_express
       assume (!busy_q || tail);
       assume (start_len_i >= LEN_W'(MIN_FRAME_OCTETS));
       assume (start_len_i <= LEN_W'(MAX_FRAME_OCTETS));
+      assume (start_staged_i != '0 && start_staged_i <= start_cells);
+      assume (32'(start_staged_i) <= TX_STAGE_MAX);
     end
   end
 
@@ -308,11 +316,13 @@ module bj_fv_tx_express
       assert (u_fetch.cells_q == cells_q);
       assert (u_fetch.source_q <= cells_q);
       assert (u_fetch.active_q == (u_fetch.source_q < cells_q));
-      if (u_fetch.source_q < FRAME_CELLS_W'(2)) assert (taken_q == FRAME_CELLS_W'(2));
+      assert (u_fetch.staged_q == staged_q);
+      if (busy_q) assert (staged_q != '0 && staged_q <= cells_q && 32'(staged_q) <= TX_STAGE_MAX);
+      if (u_fetch.source_q < staged_q) assert (taken_q == staged_q);
       else assert (taken_q == u_fetch.source_q);
       if (u_fetch.pend_q) begin
         assert (FRAME_CELLS_W'(stage_cell_q) + 1'b1 == u_fetch.source_q);
-        assert (u_fetch.pend_first_q == !stage_cell_q);
+        assert (u_fetch.pend_first_q == (stage_cell_q == '0));
       end
       if (u_fetch.next_valid_q) begin
         assert (u_fetch.cur_valid_q);

@@ -1,18 +1,20 @@
 // Formal harness of the staging block (bj_tx_stage) with BJ_FORMAL (2
 // classes). The readers answer every staging read exactly once, in any order
 // and after any delay, and each side fetches the rows of a started frame at
-// times of its own choosing. No row write reaches an entry while a side is
-// still fetching it, so the rows a fetch reads are those written before the
-// start.
+// times of its own choosing. The speed, and with it the staging depth, is
+// fixed after reset. No row write reaches an entry while a side is still
+// fetching it, so the rows a fetch reads are those written before the start.
 
 module bj_fv_tx_stage
   import bj_pkg::*;
 #(
-    localparam int TagW = CLASS_W + 2
+    localparam int TagW = TX_STAGE_TAG_W,
+    localparam int IdxW = TX_CELL_IDX_W
 ) (
     input logic                                clk_i,
     input logic                                rst_ni,
     input logic                                init_done_i,
+    input bj_speed_e                           speed_i,
     input logic         [NUM_CLASSES-1:0]      preempt_i,
     input logic         [NUM_CLASSES-1:0]      head_valid_i,
     input bj_desc_t     [NUM_CLASSES-1:0]      head_desc_i,
@@ -40,6 +42,7 @@ module bj_fv_tx_stage
   logic [NUM_CLASSES-1:0] held;
   logic [NUM_CLASSES-1:0] front;
   bj_desc_t [NUM_CLASSES-1:0] front_desc;
+  logic [NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] front_staged;
   bj_cell_t [NUM_CLASSES-1:0] front_next1;
   bj_cell_t [NUM_CLASSES-1:0] front_next2;
 
@@ -47,6 +50,7 @@ module bj_fv_tx_stage
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .init_done_i  (init_done_i),
+      .speed_i      (speed_i),
       .preempt_i    (preempt_i),
       .head_valid_i (head_valid_i),
       .head_desc_i  (head_desc_i),
@@ -69,6 +73,7 @@ module bj_fv_tx_stage
       .held_o       (held),
       .front_o      (front),
       .front_desc_o (front_desc),
+      .front_staged_o(front_staged),
       .front_next1_o(front_next1),
       .front_next2_o(front_next2)
   );
@@ -76,6 +81,10 @@ module bj_fv_tx_stage
   logic started_q = 1'b0;
   always_ff @(posedge clk_i) started_q <= 1'b1;
   always_comb assume (rst_ni == started_q);
+
+  bj_speed_e speed_q;
+  always_ff @(posedge clk_i) speed_q <= speed_i;
+  always_comb if (rst_ni) assume (speed_i == speed_q);
 
   // Staging reads in flight, two at most per side
   logic [NUM_SIDES-1:0][1:0] out_valid_q;
@@ -107,13 +116,13 @@ module bj_fv_tx_stage
   logic [NUM_SIDES-1:0] fetch_active_q;
   bj_class_t [NUM_SIDES-1:0] fetch_class_q;
   logic [NUM_SIDES-1:0] fetch_entry_q;
-  logic [NUM_SIDES-1:0] fetch_cell_q;
-  logic [NUM_SIDES-1:0] fetch_two_q;
+  logic [NUM_SIDES-1:0][IdxW-1:0] fetch_cell_q;
+  logic [NUM_SIDES-1:0][FRAME_CELLS_W-1:0] fetch_count_q;
   logic [NUM_SIDES-1:0] fetch_on;
   bj_class_t [NUM_SIDES-1:0] fetch_class;
   logic [NUM_SIDES-1:0] fetch_entry;
-  logic [NUM_SIDES-1:0] fetch_cell;
-  logic [NUM_SIDES-1:0] fetch_two;
+  logic [NUM_SIDES-1:0][IdxW-1:0] fetch_cell;
+  logic [NUM_SIDES-1:0][FRAME_CELLS_W-1:0] fetch_count;
   logic [NUM_SIDES-1:0] start_stored;
 
   for (genvar s = 0; s < NUM_SIDES; s++) begin : g_fetch
@@ -121,26 +130,25 @@ module bj_fv_tx_stage
     assign fetch_on[s] = fetch_active_q[s] || start_stored[s];
     assign fetch_class[s] = fetch_active_q[s] ? fetch_class_q[s] : start_class_i[s];
     assign fetch_entry[s] = fetch_active_q[s] ? fetch_entry_q[s] : front[start_class_i[s]];
-    assign fetch_cell[s] = fetch_active_q[s] ? fetch_cell_q[s] : 1'b0;
-    assign fetch_two[s] = fetch_active_q[s] ? fetch_two_q[s]
-        : front_desc[start_class_i[s]].cells > FRAME_CELLS_W'(1);
+    assign fetch_cell[s] = fetch_active_q[s] ? fetch_cell_q[s] : '0;
+    assign fetch_count[s] = fetch_active_q[s] ? fetch_count_q[s] : front_staged[start_class_i[s]];
     assign fetch_valid[s] = fetch_on[s] && fetch_go_i[s];
     assign fetch_tag[s] = {fetch_class[s], fetch_entry[s], fetch_cell[s]};
-    assign fetch_done[s] = fetch_cell[s] || !fetch_two[s];
+    assign fetch_done[s] = FRAME_CELLS_W'(fetch_cell[s]) + 1'b1 == fetch_count[s];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         fetch_active_q[s] <= 1'b0;
         fetch_class_q[s] <= '0;
         fetch_entry_q[s] <= 1'b0;
-        fetch_cell_q[s] <= 1'b0;
-        fetch_two_q[s] <= 1'b0;
+        fetch_cell_q[s] <= '0;
+        fetch_count_q[s] <= '0;
       end else begin
         fetch_active_q[s] <= fetch_on[s] && !(fetch_valid[s] && fetch_done[s]);
         fetch_class_q[s] <= fetch_class[s];
         fetch_entry_q[s] <= fetch_entry[s];
-        fetch_two_q[s] <= fetch_two[s];
-        fetch_cell_q[s] <= fetch_valid[s] ? 1'b1 : fetch_cell[s];
+        fetch_count_q[s] <= fetch_count[s];
+        fetch_cell_q[s] <= fetch_valid[s] ? fetch_cell[s] + 1'b1 : fetch_cell[s];
       end
     end
   end
@@ -205,12 +213,12 @@ module bj_fv_tx_stage
     for (int s = 0; s < NUM_SIDES; s++) begin
       for (int k = 0; k < 2; k++) begin
         if (out_valid_q[s][k]) begin
-          flying[out_tag_q[s][k][TagW-1:2]][out_tag_q[s][k][1]] += 3'd1;
+          flying[out_tag_q[s][k][TagW-1:IdxW+1]][out_tag_q[s][k][IdxW]] += 3'd1;
           side_flying[s] += 3'd1;
         end
         if (32'(fifo_count[s]) > k) begin
-          flying[fifo_tag[s][k][TagW-1:2]]
-                [fifo_tag[s][k][1]] += 3'd1;
+          flying[fifo_tag[s][k][TagW-1:IdxW+1]]
+                [fifo_tag[s][k][IdxW]] += 3'd1;
           side_flying[s] += 3'd1;
         end
       end
@@ -223,9 +231,9 @@ module bj_fv_tx_stage
         assert (3'(u_dut.inflight_q[s]) == side_flying[s]);
         assert (32'(fifo_count[s]) <= 2);
         for (int k = 0; k < 2; k++) begin
-          if (out_valid_q[s][k]) assert (32'(out_tag_q[s][k][TagW-1:2]) < NUM_CLASSES);
+          if (out_valid_q[s][k]) assert (32'(out_tag_q[s][k][TagW-1:IdxW+1]) < NUM_CLASSES);
           if (32'(fifo_count[s]) > k) begin
-            assert (32'(fifo_tag[s][k][TagW-1:2]) < NUM_CLASSES);
+            assert (32'(fifo_tag[s][k][TagW-1:IdxW+1]) < NUM_CLASSES);
           end
         end
         if (fetch_active_q[s]) begin
@@ -233,14 +241,15 @@ module bj_fv_tx_stage
           assert (u_dut.lock_q[fetch_class_q[s]][fetch_entry_q[s]]);
           assert (!(fetch_active_q[1-s] && fetch_class_q[1-s] == fetch_class_q[s]
                     && fetch_entry_q[1-s] == fetch_entry_q[s]));
-          assert (fetch_two_q[s] || !fetch_cell_q[s]);
+          assert (FRAME_CELLS_W'(fetch_cell_q[s]) < fetch_count_q[s]);
+          assert (32'(fetch_count_q[s]) <= TX_STAGE_MAX);
         end
       end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         for (int e = 0; e < 2; e++) begin
           assert (3'(u_dut.issued_q[c][e]) == 3'(u_dut.written_q[c][e]) + flying[c][e]);
           assert (!(u_dut.lock_q[c][e] && u_dut.valid_q[c][e]));
-          assert (u_dut.issued_q[c][e] <= 2'd2);
+          assert (32'(u_dut.issued_q[c][e]) <= TX_STAGE_MAX);
           if (u_dut.valid_q[c][e]) assert (u_dut.issued_q[c][e] <= u_dut.need[c][e]);
           if (!u_dut.valid_q[c][e]) assert (flying[c][e] == '0);
           if (u_dut.lock_q[c][e]) begin

@@ -743,4 +743,31 @@ package bj_pkg;
     return PORT_W'(stream >> 1);
   endfunction
 
+  // Transmit staging. A side starts a frame once its staged cells last
+  // through the longest wait of its first bank read: one turn of the wheel,
+  // the bank RAM and the path from the request flop to the MAC. Cycles per
+  // 64-octet cell are in sixteenths and rounded down.
+  localparam int TX_READ_PATH = 4;
+  localparam int TX_WAIT16 = 16 * (WHEEL_LEN + RD_LAT + TX_READ_PATH);
+  localparam int TX_STAGE_1G = (TX_WAIT16 + 2621 - 1) / 2621;
+  localparam int TX_STAGE_2G5 = (TX_WAIT16 + 1048 - 1) / 1048;
+  localparam int TX_STAGE_10G = (TX_WAIT16 + 262 - 1) / 262;
+  localparam int TX_STAGE_25G = (TX_WAIT16 + 104 - 1) / 104;
+  localparam int TX_STAGE_MAX = TX_STAGE_25G;
+  localparam int TX_STAGE_W = $clog2(TX_STAGE_MAX + 1);
+  localparam int TX_CELL_IDX_W = $clog2(TX_STAGE_MAX);
+  localparam int TX_STAGE_TAG_W = CLASS_W + 1 + TX_CELL_IDX_W;
+  // A reader that finds no room for its next cell waits up to a turn for
+  // that bank again, and by then holds one row fewer than its depth
+  localparam int TX_READ_CELLS = TX_STAGE_MAX + 1;
+
+  function automatic logic [TX_STAGE_W-1:0] tx_stage_depth(input bj_speed_e speed);
+    case (speed)
+      SPEED_1G:  return TX_STAGE_W'(TX_STAGE_1G);
+      SPEED_2G5: return TX_STAGE_W'(TX_STAGE_2G5);
+      SPEED_10G: return TX_STAGE_W'(TX_STAGE_10G);
+      default:   return TX_STAGE_W'(TX_STAGE_25G);
+    endcase
+  endfunction
+
 endpackage

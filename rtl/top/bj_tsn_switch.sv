@@ -99,6 +99,9 @@ module bj_tsn_switch
   logic [NUM_STREAMS-1:0] rd_ready;
   bj_rd_req_t [NUM_STREAMS-1:0] rd_req;
   logic [NUM_STREAMS-1:0] rd_urgent;
+
+  // The transmit ports no longer mark reads urgent
+  assign rd_urgent = '0;
   logic [NUM_STREAMS-1:0] rd_rsp_valid;
   bj_cell_row_t [NUM_STREAMS-1:0] rd_rsp_row;
   logic disc_valid;
@@ -586,7 +589,6 @@ module bj_tsn_switch
         .rd_valid_o      (rd_valid[2*p+:NUM_SIDES]),
         .rd_ready_i      (rd_ready[2*p+:NUM_SIDES]),
         .rd_req_o        (rd_req[2*p+:NUM_SIDES]),
-        .rd_urgent_o     (rd_urgent[2*p+:NUM_SIDES]),
         .rd_rsp_valid_i  (rd_rsp_valid[2*p+:NUM_SIDES]),
         .rd_rsp_row_i    (rd_rsp_row[2*p+:NUM_SIDES]),
         .tx_valid_o      (tx_valid[2*p+:NUM_SIDES]),

@@ -1,5 +1,5 @@
 // Transmit adapter of one port. The staging block pops up to two heads per
-// class and keeps their first two cells, and each side has its own reader,
+// class and keeps their first cells, and each side has its own reader,
 // fetcher and editor. A side is busy from the cycle its frame is selected
 // until the last beat is taken, but it opens for the next selection once only
 // that last beat is left in the output register. A side keeps the first beat
@@ -48,7 +48,6 @@ module bj_tx_adapter
     output logic           [  NUM_SIDES-1:0] rd_valid_o,
     input  logic           [  NUM_SIDES-1:0] rd_ready_i,
     output bj_rd_req_t     [  NUM_SIDES-1:0] rd_req_o,
-    output logic           [  NUM_SIDES-1:0] rd_urgent_o,
     input  logic           [  NUM_SIDES-1:0] rd_rsp_valid_i,
     input  bj_cell_row_t   [  NUM_SIDES-1:0] rd_rsp_row_i,
     // MAC service transmit
@@ -59,7 +58,7 @@ module bj_tx_adapter
     output logic           [  NUM_SIDES-1:0] tx_first_o
 );
 
-  localparam int TagW = CLASS_W + 2;
+  localparam int TagW = TX_STAGE_TAG_W;
 
   logic [NUM_SIDES-1:0] busy_q;
   logic [NUM_SIDES-1:0] flight_q;
@@ -71,6 +70,7 @@ module bj_tx_adapter
   bj_desc_t [NUM_SIDES-1:0] start_desc;
   logic [NUM_CLASSES-1:0] front;
   bj_desc_t [NUM_CLASSES-1:0] front_desc;
+  logic [NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] front_staged;
   bj_cell_t [NUM_CLASSES-1:0] next1;
   bj_cell_t [NUM_CLASSES-1:0] next2;
 
@@ -135,25 +135,14 @@ module bj_tx_adapter
   logic [NUM_SIDES-1:0] ed_head_err;
   logic [NUM_SIDES-1:0] ed_end_valid;
   logic [NUM_SIDES-1:0] fetch_ready;
-  logic [NUM_SIDES-1:0] side_urgent;
-  logic [NUM_SIDES-1:0] side_flag;
-
-  // Read streams: each side's own requests, and the second frame read of
-  // each side, which goes out on the other side's stream
-  logic [NUM_SIDES-1:0] own_valid;
-  logic [NUM_SIDES-1:0] own_ready;
-  bj_rd_req_t [NUM_SIDES-1:0] own_req;
-  logic [NUM_SIDES-1:0] own_rsp_valid;
-  logic [NUM_SIDES-1:0] second_valid;
-  logic [NUM_SIDES-1:0] second_ready;
-  bj_rd_req_t [NUM_SIDES-1:0] second_req;
-  logic [NUM_SIDES-1:0] second_rsp_valid;
-  bj_cell_row_t [NUM_SIDES-1:0] second_rsp_row;
+  logic [NUM_SIDES-1:0] frame_rd_valid;
+  logic [NUM_SIDES-1:0][BANK_W-1:0] frame_rd_bank;
 
   bj_tx_stage u_stage (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .init_done_i  (init_done_i),
+      .speed_i      (speed_i),
       .preempt_i    (preempt_i),
       .head_valid_i (head_valid_i),
       .head_desc_i  (head_desc_i),
@@ -176,6 +165,7 @@ module bj_tx_adapter
       .held_o       (held_o),
       .front_o      (front),
       .front_desc_o (front_desc),
+      .front_staged_o(front_staged),
       .front_next1_o(next1),
       .front_next2_o(next2)
   );
@@ -191,6 +181,7 @@ module bj_tx_adapter
         .rst_ni           (rst_ni),
         .start_i          (plain_start[s]),
         .start_desc_i     (start_desc[s]),
+        .start_first_i    (front_staged[start_class_i[s]]),
         .start_next1_i    (next1[start_class_i[s]]),
         .start_next2_i    (next2[start_class_i[s]]),
         .stage_valid_i    (stage_req_valid[s]),
@@ -203,14 +194,12 @@ module bj_tx_adapter
         .rd_valid_o       (side_rd_valid[s]),
         .rd_ready_i       (side_rd_ready[s]),
         .rd_req_o         (side_rd_req[s]),
-        .rd_urgent_o      (side_urgent[s]),
         .rd_rsp_valid_i   (side_rsp_valid[s]),
         .rd_rsp_row_i     (rd_rsp_row_i[s]),
-        .rd2_valid_o      (second_valid[s]),
-        .rd2_ready_i      (second_ready[s]),
-        .rd2_req_o        (second_req[s]),
-        .rd2_rsp_valid_i  (second_rsp_valid[s]),
-        .rd2_rsp_row_i    (second_rsp_row[s]),
+        .yield_valid_i    (s == SIDE_EXP && frame_rd_valid[SIDE_PRE]),
+        .yield_bank_i     (frame_rd_bank[SIDE_PRE]),
+        .frame_valid_o    (frame_rd_valid[s]),
+        .frame_bank_o     (frame_rd_bank[s]),
         .cell_valid_o     (cell_valid[s]),
         .cell_ready_i     (cell_ready[s]),
         .cell_row_o       (cell_row[s])
@@ -223,6 +212,7 @@ module bj_tx_adapter
         .start_class_i(start_class_i[s]),
         .start_entry_i(front[start_class_i[s]]),
         .start_cells_i(start_desc[s].cells),
+        .start_staged_i(front_staged[start_class_i[s]]),
         .stage_valid_o(fetch_valid[s]),
         .stage_tag_o  (fetch_tag[s]),
         .stage_done_o (fetch_done[s]),
@@ -332,45 +322,8 @@ module bj_tx_adapter
     `BJ_ASSERT(AdapterNoFirstUnderBlock, tx_first_o[s] |-> !first_block_i[s])
   end
 
-  // A side is urgent only while its frame is in flight. A side can still be
-  // reading after its last beat (a pop shortens the frame), and those reads
-  // are no longer urgent. The preemptable side keeps its flag while an
-  // express frame starts, because the MAC goes on taking its beats until it
-  // preempts the frame, so both sides of a port can be urgent for a while.
-  assign side_flag = side_urgent & flight_q;
-
   // The editor's first flag counts a beat the adapter still blocks
   assign unused_frame = ^ed_frame;
-
-  // Each stream carries its own side's requests and, when it has nothing of
-  // its own or only a read that is not urgent, the other side's second frame
-  // read. A request that loses the stream in this way has not been granted,
-  // and the arbiter keeps no state for it.
-  for (genvar l = 0; l < NUM_SIDES; l++) begin : g_lane
-    localparam int Other = NUM_SIDES - 1 - l;
-    logic lend;
-    logic [RD_LAT-1:0] lent_q;
-
-    assign lend = second_valid[Other]
-        && (!own_valid[l] || side_flag[Other] && !side_flag[l]);
-    assign rd_valid_o[l] = own_valid[l] || second_valid[Other];
-    assign rd_req_o[l] = lend ? second_req[Other] : own_req[l];
-    assign rd_urgent_o[l] = lend ? side_flag[Other] : side_flag[l];
-    assign own_ready[l] = rd_ready_i[l] && !lend;
-    assign second_ready[Other] = rd_ready_i[l] && lend;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lent_q <= '0;
-      end else begin
-        lent_q <= {lent_q[RD_LAT-2:0], lend && rd_ready_i[l]};
-      end
-    end
-
-    assign own_rsp_valid[l] = rd_rsp_valid_i[l] && !lent_q[RD_LAT-1];
-    assign second_rsp_valid[Other] = rd_rsp_valid_i[l] && lent_q[RD_LAT-1];
-    assign second_rsp_row[Other] = rd_rsp_row_i[l];
-  end
 
   // Cut-through reader on the express side of a network port
   assign ct_beat_ready = beat_ready[SIDE_EXP] && ct_sel[SIDE_EXP] && !start_i[SIDE_EXP];
@@ -378,10 +331,10 @@ module bj_tx_adapter
   if (PORT == MGMT_PORT) begin : g_no_ct
     logic unused_ct;
     assign unused_ct = ^{ct_claim_i, ct_prog_i, ct_stream_i, speed_i, ct_beat_ready};
-    assign own_valid = side_rd_valid;
-    assign side_rd_ready = own_ready;
-    assign own_req = side_rd_req;
-    assign side_rsp_valid = own_rsp_valid;
+    assign rd_valid_o = side_rd_valid;
+    assign side_rd_ready = rd_ready_i;
+    assign rd_req_o = side_rd_req;
+    assign side_rsp_valid = rd_rsp_valid_i;
     assign ct_beat_valid = 1'b0;
     assign ct_beat = '0;
     assign ct_beat_first = 1'b0;
@@ -436,16 +389,16 @@ module bj_tx_adapter
         .ct_ready_o      (ct_rd_ready),
         .ct_req_i        (ct_rd_req),
         .ct_rsp_valid_o  (ct_rsp_valid),
-        .rd_valid_o      (own_valid[SIDE_EXP]),
-        .rd_ready_i      (own_ready[SIDE_EXP]),
-        .rd_req_o        (own_req[SIDE_EXP]),
-        .rd_rsp_valid_i  (own_rsp_valid[SIDE_EXP])
+        .rd_valid_o      (rd_valid_o[SIDE_EXP]),
+        .rd_ready_i      (rd_ready_i[SIDE_EXP]),
+        .rd_req_o        (rd_req_o[SIDE_EXP]),
+        .rd_rsp_valid_i  (rd_rsp_valid_i[SIDE_EXP])
     );
 
-    assign own_valid[SIDE_PRE] = side_rd_valid[SIDE_PRE];
-    assign side_rd_ready[SIDE_PRE] = own_ready[SIDE_PRE];
-    assign own_req[SIDE_PRE] = side_rd_req[SIDE_PRE];
-    assign side_rsp_valid[SIDE_PRE] = own_rsp_valid[SIDE_PRE];
+    assign rd_valid_o[SIDE_PRE] = side_rd_valid[SIDE_PRE];
+    assign side_rd_ready[SIDE_PRE] = rd_ready_i[SIDE_PRE];
+    assign rd_req_o[SIDE_PRE] = side_rd_req[SIDE_PRE];
+    assign side_rsp_valid[SIDE_PRE] = rd_rsp_valid_i[SIDE_PRE];
   end
 
   // Side state

@@ -1,7 +1,8 @@
 // Shares the express read stream of a port between the side reader and the
 // cut-through reader. A request that waits for its grant keeps the stream, so
 // both stay stable until taken, and responses go back by a shift register of
-// RD_LAT owners.
+// RD_LAT owners. The side reader may withdraw a staging read, which releases
+// the stream.
 
 `include "bj_assert.svh"
 
@@ -38,7 +39,7 @@ module bj_tx_ct_rdmux
   logic pick_ct;
 
   // Cut-through first, unless the side reader's request is already waiting
-  assign pick_ct = lock_q ? owner_q : ct_valid_i;
+  assign pick_ct = lock_q && (owner_q || side_valid_i) ? owner_q : ct_valid_i;
   assign rd_valid_o = pick_ct ? ct_valid_i : side_valid_i;
   assign rd_req_o = pick_ct ? ct_req_i : side_req_i;
   assign ct_ready_o = pick_ct && rd_ready_i;
@@ -62,7 +63,7 @@ module bj_tx_ct_rdmux
   assign side_rsp_valid_o = rd_rsp_valid_i && !flight_q[RD_LAT-1].ct;
 
   `BJ_ASSERT(RdmuxRspExpected, rd_rsp_valid_i == flight_q[RD_LAT-1].valid)
-  `BJ_ASSERT(RdmuxLockHeld, lock_q |-> rd_valid_o)
+  `BJ_ASSERT(RdmuxLockHeld, lock_q && owner_q |-> rd_valid_o)
   `BJ_ASSERT_KNOWN(RdmuxValidKnown, rd_valid_o)
 
 endmodule

@@ -1,5 +1,5 @@
-// Row fetcher and beat slicer of one transmit side. Rows 0 and 1 of a frame
-// come from the staging RAM and the rest from the reader's cell FIFO, in
+// Row fetcher and beat slicer of one transmit side. The staged rows of a
+// frame come from the staging RAM and the rest from the reader's cell FIFO, in
 // order, into a current and a next row register. The current row is cut into
 // 16-octet beats by its octet count.
 
@@ -8,7 +8,7 @@
 module bj_tx_fetch
   import bj_pkg::*;
 #(
-    localparam int TagW = CLASS_W + 2
+    localparam int TagW = TX_STAGE_TAG_W
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -16,6 +16,7 @@ module bj_tx_fetch
     input  bj_class_t                        start_class_i,
     input  logic                             start_entry_i,
     input  logic         [FRAME_CELLS_W-1:0] start_cells_i,
+    input  logic         [FRAME_CELLS_W-1:0] start_staged_i,
     // Staging RAM
     output logic                             stage_valid_o,
     output logic         [         TagW-1:0] stage_tag_o,
@@ -45,6 +46,7 @@ module bj_tx_fetch
   bj_class_t class_q;
   logic entry_q;
   logic [FRAME_CELLS_W-1:0] cells_q;
+  logic [FRAME_CELLS_W-1:0] staged_q;
   logic [FRAME_CELLS_W-1:0] source_q;
   logic pend_q;
   logic pend_first_q;
@@ -96,10 +98,10 @@ module bj_tx_fetch
   assign issue_entry = start_i ? start_entry_i : entry_q;
   assign issue_cells = start_i ? start_cells_i : cells_q;
   assign issue_source = start_i ? '0 : source_q;
-  assign staged_cells = issue_cells > FRAME_CELLS_W'(1) ? FRAME_CELLS_W'(2) : FRAME_CELLS_W'(1);
+  assign staged_cells = start_i ? start_staged_i : staged_q;
 
   assign stage_valid_o = issuing && issue_source < staged_cells && !pend_q && !next_valid_q;
-  assign stage_tag_o = {issue_class, issue_entry, issue_source[0]};
+  assign stage_tag_o = {issue_class, issue_entry, TX_CELL_IDX_W'(issue_source)};
   assign stage_done_o = issue_source + 1'b1 == staged_cells;
   assign stage_fire = stage_valid_o && stage_grant_i;
 
@@ -135,6 +137,7 @@ module bj_tx_fetch
       class_q      <= '0;
       entry_q      <= 1'b0;
       cells_q      <= '0;
+      staged_q     <= '0;
       source_q     <= '0;
       pend_q       <= 1'b0;
       pend_first_q <= 1'b0;
@@ -144,6 +147,7 @@ module bj_tx_fetch
         class_q  <= start_class_i;
         entry_q  <= start_entry_i;
         cells_q  <= start_cells_i;
+        staged_q <= start_staged_i;
       end
 
       if (stage_fire || take_cell) begin
@@ -230,5 +234,7 @@ module bj_tx_fetch
   `BJ_ASSERT(FetchBeatStable, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(beat_o))
   `BJ_ASSERT(FetchLeavesWithRow, next_valid_q |-> cur_leaves == (cur_free && cur_valid_q))
   `BJ_ASSERT(FetchSourceBound, source_q <= cells_q)
+  `BJ_ASSERT(FetchStagedInFrame, start_i |-> start_staged_i != '0 && start_staged_i <= start_cells_i
+                                 && 32'(start_staged_i) <= TX_STAGE_MAX)
 
 endmodule

@@ -25,7 +25,6 @@ module bj_tx_port
     output logic           [  NUM_SIDES-1:0] rd_valid_o,
     input  logic           [  NUM_SIDES-1:0] rd_ready_i,
     output bj_rd_req_t     [  NUM_SIDES-1:0] rd_req_o,
-    output logic           [  NUM_SIDES-1:0] rd_urgent_o,
     input  logic           [  NUM_SIDES-1:0] rd_rsp_valid_i,
     input  bj_cell_row_t   [  NUM_SIDES-1:0] rd_rsp_row_i,
     // MAC service transmit, one per side (port 8: to bj_tx_gearbox)
@@ -215,7 +214,6 @@ module bj_tx_port
       .rd_valid_o    (rd_valid_o),
       .rd_ready_i    (rd_ready_i),
       .rd_req_o      (rd_req_o),
-      .rd_urgent_o   (rd_urgent_o),
       .rd_rsp_valid_i(rd_rsp_valid_i),
       .rd_rsp_row_i  (rd_rsp_row_i),
       .tx_valid_o    (tx_valid_o),

@@ -1,23 +1,26 @@
 // Prefetch and staging of one port. Each class has two entries, and a queue
 // head is popped into a free entry as soon as there is one, so the next frame
-// of a class is staged while the current one is on the wire. Cells 0 and 1 of
-// an entry are read back to back (from desc.head and desc.second) through the
-// read stream of the class's side and land in a 32-row RAM, kept as two copies
-// so that both sides can start a frame in the same cycle. Frames start from
-// the front entry, which stays locked until the fetcher has read its rows. A
-// cut-through descriptor stages nothing, because its cells may not be written
-// yet.
+// of a class is staged while the current one is on the wire. An entry holds
+// the frame's first cells, as many as cover the longest first bank read at
+// the port's speed, read in order through the read stream of the class's
+// side. Cells 0 and 1 come from desc.head and desc.second and every later one
+// from the next2 pointer of the row two before it. The rows land in a RAM kept
+// as two copies, so that both sides can start a frame in the same cycle.
+// Frames start from the front entry, which stays locked until the fetcher has
+// read its rows. A cut-through descriptor stages nothing, because its cells
+// may not be written yet.
 
 `include "bj_assert.svh"
 
 module bj_tx_stage
   import bj_pkg::*;
 #(
-    localparam int TagW = CLASS_W + 2
+    localparam int TagW = TX_STAGE_TAG_W
 ) (
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     init_done_i,
+    input  bj_speed_e                                speed_i,
     input  logic         [NUM_CLASSES-1:0]           preempt_i,
     // Queue heads
     input  logic         [NUM_CLASSES-1:0]           head_valid_i,
@@ -45,6 +48,7 @@ module bj_tx_stage
     output logic         [NUM_CLASSES-1:0]           held_o,
     output logic         [NUM_CLASSES-1:0]           front_o,
     output bj_desc_t     [NUM_CLASSES-1:0]           front_desc_o,
+    output logic         [NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] front_staged_o,
     output bj_cell_t     [NUM_CLASSES-1:0]           front_next1_o,
     output bj_cell_t     [NUM_CLASSES-1:0]           front_next2_o
 );
@@ -53,7 +57,8 @@ module bj_tx_stage
   localparam int RowW = $bits(bj_cell_row_t);
   localparam int WriteDepth = 2;
   localparam int CreditW = $clog2(WriteDepth + 1);
-  localparam int CountW = 2;
+  localparam int CountW = TX_STAGE_W;
+  localparam int IdxW = TX_CELL_IDX_W;
   localparam int SlotW = CLASS_W + 1;
 
   typedef struct packed {
@@ -68,8 +73,8 @@ module bj_tx_stage
   bj_desc_t [NUM_CLASSES-1:0][Entries-1:0] desc_q;
   logic [NUM_CLASSES-1:0][Entries-1:0][CountW-1:0] issued_q;
   logic [NUM_CLASSES-1:0][Entries-1:0][CountW-1:0] written_q;
-  bj_cell_t [NUM_CLASSES-1:0][Entries-1:0] next1_q;
-  bj_cell_t [NUM_CLASSES-1:0][Entries-1:0] next2_q;
+  // Addresses of the next cells, by the parity of the cell index
+  bj_cell_t [NUM_CLASSES-1:0][Entries-1:0][1:0] ahead_q;
   logic [NUM_CLASSES-1:0] front_q;
   logic [NUM_SIDES-1:0][CreditW-1:0] inflight_q;
 
@@ -94,15 +99,19 @@ module bj_tx_stage
   stage_write_t ram_write;
   bj_class_t write_class;
   logic write_entry;
-  logic write_cell;
+  logic write_odd;
+  logic [CountW-1:0] depth;
 
-  // Cells to stage per entry
+  // Cells to stage per entry, the whole frame if it is short
+  assign depth = tx_stage_depth(speed_i);
+
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       for (int e = 0; e < Entries; e++) begin
         if (desc_q[c][e].cut) need[c][e] = '0;
-        else if (desc_q[c][e].cells > FRAME_CELLS_W'(1)) need[c][e] = CountW'(2);
-        else need[c][e] = CountW'(1);
+        else if (desc_q[c][e].cells >= FRAME_CELLS_W'(depth)) need[c][e] = depth;
+        else if (desc_q[c][e].cells == '0) need[c][e] = CountW'(1);
+        else need[c][e] = CountW'(desc_q[c][e].cells);
       end
     end
   end
@@ -112,12 +121,14 @@ module bj_tx_stage
     for (int c = 0; c < NUM_CLASSES; c++) begin
       fill[c] = valid_q[c][front_q[c]] ? !front_q[c] : front_q[c];
       pop_o[c] = init_done_i && head_valid_i[c] && !valid_q[c][fill[c]] && !lock_q[c][fill[c]];
-      staged_o[c] = valid_q[c][front_q[c]] && written_q[c][front_q[c]] == need[c][front_q[c]];
+      staged_o[c] = valid_q[c][front_q[c]] && written_q[c][front_q[c]] >= need[c][front_q[c]]
+          && issued_q[c][front_q[c]] == written_q[c][front_q[c]];
       held_o[c] = valid_q[c][front_q[c]];
       front_o[c] = front_q[c];
       front_desc_o[c] = desc_q[c][front_q[c]];
-      front_next1_o[c] = next1_q[c][front_q[c]];
-      front_next2_o[c] = next2_q[c][front_q[c]];
+      front_staged_o[c] = FRAME_CELLS_W'(written_q[c][front_q[c]]);
+      front_next1_o[c] = ahead_q[c][front_q[c]][written_q[c][front_q[c]][0]];
+      front_next2_o[c] = ahead_q[c][front_q[c]][!written_q[c][front_q[c]][0]];
     end
   end
 
@@ -129,7 +140,8 @@ module bj_tx_stage
         for (int k = 0; k < Entries; k++) begin
           automatic logic e = k == 0 ? !front_q[c] : front_q[c];
           candidate[s][c*Entries+k] = init_done_i && valid_q[c][e]
-              && issued_q[c][e] < need[c][e] && 32'(preempt_i[c]) == s
+              && issued_q[c][e] < need[c][e] && 32'(issued_q[c][e]) < 32'(written_q[c][e]) + 2
+              && 32'(preempt_i[c]) == s
               && inflight_q[s] < CreditW'(WriteDepth);
           if (candidate[s][c*Entries+k]) pick[s] = {CLASS_W'(c), e};
         end
@@ -139,11 +151,11 @@ module bj_tx_stage
       pick_desc[s] = desc_q[pick_class[s]][pick_entry[s]];
       pick_issued[s] = issued_q[pick_class[s]][pick_entry[s]];
       req_valid_o[s] = |candidate[s];
-      req_o[s].addr = pick_issued[s] == '0 ? pick_desc[s].head : pick_desc[s].second;
+      req_o[s].addr = ahead_q[pick_class[s]][pick_entry[s]][pick_issued[s][0]];
       req_o[s].fanout = pick_desc[s].fanout;
       req_o[s].stream = pick_desc[s].stream;
       req_o[s].aclass = pick_desc[s].aclass;
-      req_tag_o[s] = {pick[s], pick_issued[s][0]};
+      req_tag_o[s] = {pick[s], IdxW'(pick_issued[s])};
       req_fire[s] = req_valid_o[s] && req_ready_i[s];
     end
   end
@@ -174,16 +186,16 @@ module bj_tx_stage
   assign wq_ready[SIDE_PRE] = !wq_valid[SIDE_EXP];
   assign ram_we = |wq_valid;
   assign ram_write = wq_valid[SIDE_EXP] ? wq_out[SIDE_EXP] : wq_out[SIDE_PRE];
-  assign write_class = ram_write.tag[TagW-1:2];
-  assign write_entry = ram_write.tag[1];
-  assign write_cell = ram_write.tag[0];
+  assign write_class = ram_write.tag[TagW-1:IdxW+1];
+  assign write_entry = ram_write.tag[IdxW];
+  assign write_odd = ram_write.tag[0];
 
   // One staged-row copy per side, written together
   for (genvar s = 0; s < NUM_SIDES; s++) begin : g_copy
     assign fetch_grant_o[s] = fetch_valid_i[s];
 
     bj_ram_tp #(
-        .DEPTH(NUM_CLASSES * Entries * 2),
+        .DEPTH(NUM_CLASSES * Entries * (2 ** IdxW)),
         .WIDTH(RowW)
     ) u_ram (
         .clk_i  (clk_i),
@@ -204,8 +216,7 @@ module bj_tx_stage
       lock_q     <= '0;
       issued_q   <= '0;
       written_q  <= '0;
-      next1_q    <= '0;
-      next2_q    <= '0;
+      ahead_q    <= '0;
       front_q    <= '0;
       inflight_q <= '0;
     end else begin
@@ -215,20 +226,19 @@ module bj_tx_stage
             - CreditW'(wq_valid[s] && wq_ready[s]);
       end
 
-      // Row 1 points at cells 2 and 3, which the reader needs at the start
+      // Row k points at cell k + 2, of the same parity
       if (ram_we) begin
         written_q[write_class][write_entry] <= written_q[write_class][write_entry] + 1'b1;
-        if (write_cell) begin
-          next1_q[write_class][write_entry] <= ram_write.row.next1;
-          next2_q[write_class][write_entry] <= ram_write.row.next2;
-        end
+        ahead_q[write_class][write_entry][write_odd] <= ram_write.row.next2;
       end
 
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (pop_o[c]) begin
-          valid_q[c][fill[c]]   <= 1'b1;
-          issued_q[c][fill[c]]  <= '0;
-          written_q[c][fill[c]] <= '0;
+          valid_q[c][fill[c]]    <= 1'b1;
+          issued_q[c][fill[c]]   <= '0;
+          written_q[c][fill[c]]  <= '0;
+          ahead_q[c][fill[c]][0] <= head_desc_i[c].head;
+          ahead_q[c][fill[c]][1] <= head_desc_i[c].second;
         end
       end
 
@@ -243,7 +253,7 @@ module bj_tx_stage
 
       for (int s = 0; s < NUM_SIDES; s++) begin
         if (fetch_grant_o[s] && fetch_done_i[s]) begin
-          lock_q[fetch_tag_i[s][TagW-1:2]][fetch_tag_i[s][1]] <= 1'b0;
+          lock_q[fetch_tag_i[s][TagW-1:IdxW+1]][fetch_tag_i[s][IdxW]] <= 1'b0;
         end
       end
     end
@@ -260,7 +270,8 @@ module bj_tx_stage
     `BJ_ASSERT(StageFrontFirst, !valid_q[c][front_q[c]] |-> !valid_q[c][!front_q[c]])
     `BJ_ASSERT(StagePopFree, pop_o[c] |-> !valid_q[c][fill[c]] && !lock_q[c][fill[c]])
     for (genvar e = 0; e < Entries; e++) begin : g_entry
-      `BJ_ASSERT(StageIssuedBound, issued_q[c][e] <= CountW'(2))
+      `BJ_ASSERT(StageIssuedBound, 32'(issued_q[c][e]) <= TX_STAGE_MAX)
+      `BJ_ASSERT(StageAheadKnown, 32'(issued_q[c][e]) <= 32'(written_q[c][e]) + 2)
       `BJ_ASSERT(StageWrittenBound, written_q[c][e] <= issued_q[c][e])
       `BJ_ASSERT(StageLockedNotHeld, !(lock_q[c][e] && valid_q[c][e]))
     end
@@ -273,13 +284,14 @@ module bj_tx_stage
     `BJ_ASSERT(StageStartStaged, start_i[s] |-> staged_o[start_class_i[s]])
     `BJ_ASSERT(
         StageFetchLocked,
-        fetch_grant_o[s] |-> start_i[s] || lock_q[fetch_tag_i[s][TagW-1:2]][fetch_tag_i[s][1]])
+        fetch_grant_o[s] |-> start_i[s]
+        || lock_q[fetch_tag_i[s][TagW-1:IdxW+1]][fetch_tag_i[s][IdxW]])
   end
 
   `BJ_ASSERT(StageWriteHeld, ram_we |-> valid_q[write_class][write_entry])
   `BJ_ASSERT(StageFetchTagsApart,
              fetch_valid_i[SIDE_EXP] && fetch_valid_i[SIDE_PRE]
-             |-> fetch_tag_i[SIDE_EXP][TagW-1:2] != fetch_tag_i[SIDE_PRE][TagW-1:2])
+             |-> fetch_tag_i[SIDE_EXP][TagW-1:IdxW+1] != fetch_tag_i[SIDE_PRE][TagW-1:IdxW+1])
   `BJ_ASSERT(StageOneWriteFlow,
              !(req_fire[SIDE_EXP] && req_fire[SIDE_PRE] && pick[SIDE_EXP] == pick[SIDE_PRE]))
   `BJ_ASSERT(

@@ -77,7 +77,9 @@ module tb_tx_ct
   int written_at[NUM_CELLS];
   int read_count[NUM_CELLS];
   int owner[NUM_CELLS];
-  int free_cells[$];
+  int free_cells[NUM_BANKS][$];
+  int next_bank = 0;
+  int wheel = 0;
   bj_cell_t pipe_addr[RD_LAT];
   logic [RD_LAT-1:0] pipe_valid;
 
@@ -118,7 +120,7 @@ module tb_tx_ct
   // Sink
   real out_acc = 0.0;
   real out_rate = 78.125;
-  int rd_ready_pct = 100;
+  int spare_pct = 100;
   bit in_frame_out = 1'b0;
   byte unsigned out_bytes[$];
   int out_frames[$];
@@ -239,12 +241,14 @@ module tb_tx_ct
     for (int i = 0; i < 4; i++) f.sent.push_back(fcs[i*8+:8]);
   endfunction
 
+  // Cells in bank order, each after the bank of the one before
   function automatic bj_cell_t take_cell();
     int k;
     int c;
-    k = $urandom_range(0, free_cells.size() - 1);
-    c = free_cells[k];
-    free_cells.delete(k);
+    k = $urandom_range(0, free_cells[next_bank].size() - 1);
+    c = free_cells[next_bank][k];
+    free_cells[next_bank].delete(k);
+    next_bank = (next_bank + 1) % NUM_BANKS;
     return bj_cell_t'(c);
   endfunction
 
@@ -276,6 +280,7 @@ module tb_tx_ct
     for (int i = 0; i < 4; i++) f.received.push_back(fcs[i*8+:8]);
     f.err = err || bad_fcs || len < MIN_FRAME_OCTETS;
     f.ncells = (len + CELL_OCTETS - 1) / CELL_OCTETS;
+    next_bank = $urandom_range(0, NUM_BANKS - 1);
     for (int k = 0; k < f.ncells; k++) begin
       f.cells.push_back(take_cell());
       owner[f.cells[k]] = f.id;
@@ -485,8 +490,15 @@ module tb_tx_ct
       rd_rsp_valid[SIDE_EXP] = 1'b1;
       rd_rsp_row[SIDE_EXP] = mem[pipe_addr[RD_LAT-1]];
     end
+    // The port's read lane visits the banks in wheel order, and a bank its
+    // owner leaves idle may serve the read as a spare visit
     rd_ready = '0;
-    rd_ready[SIDE_EXP] = $urandom_range(0, 99) < rd_ready_pct;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (rd_valid[SIDE_EXP] && 32'(rd_req[SIDE_EXP].addr[BANK_W-1:0]) == b
+          && (32'(wheel_lane(WHEEL_W'(wheel), b)) == LANE_READ0 + DutPort
+              || $urandom_range(0, 99) < spare_pct))
+        rd_ready[SIDE_EXP] = 1'b1;
+    end
 
     out_acc += out_rate;
     if (!in_frame_out && out_acc > 128.0) out_acc = 128.0;
@@ -530,6 +542,7 @@ module tb_tx_ct
   // Handshakes, sampled at the clock edge
   always @(posedge clk) begin
     cycle++;
+    wheel <= (wheel + 1) % WHEEL_LEN;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog at cycle %0d", cycle);
 
     for (int i = RD_LAT - 1; i > 0; i--) begin
@@ -634,7 +647,7 @@ module tb_tx_ct
         $fatal(1, "frame %0d cell %0d read %0d times", f.id, k, read_count[f.cells[k]]);
       owner[f.cells[k]] = -1;
       written_at[f.cells[k]] = -1;
-      free_cells.push_back(int'(f.cells[k]));
+      free_cells[f.cells[k][BANK_W-1:0]].push_back(int'(f.cells[k]));
       checks++;
     end
   endtask
@@ -720,7 +733,7 @@ module tb_tx_ct
       owner[c] = -1;
       written_at[c] = -1;
       read_count[c] = 0;
-      free_cells.push_back(c);
+      free_cells[c%NUM_BANKS].push_back(c);
     end
 
     wait_cycles(5);
@@ -732,11 +745,16 @@ module tb_tx_ct
     // Every speed pair, quiet banks
     speed_pairs();
 
-    // Every speed pair with bank grants at 50 % and writes waiting up to 20 cycles
-    rd_ready_pct = 50;
+    // Every speed pair with reads at the lane's own visits only
+    spare_pct = 0;
+    speed_pairs();
+    spare_pct = 100;
+
+    // Every speed pair with spare visits at 50 % and writes waiting up to 20 cycles
+    spare_pct = 50;
     wr_wait_max = 20;
     speed_pairs();
-    rd_ready_pct = 100;
+    spare_pct = 100;
     wr_wait_max = 10;
 
     // Frames at equal speeds pass wholly through the window, and their cells

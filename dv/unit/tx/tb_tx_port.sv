@@ -51,7 +51,6 @@ module tb_tx_port
   logic [NUM_SIDES-1:0] rd_valid;
   logic [NUM_SIDES-1:0] rd_ready;
   bj_rd_req_t [NUM_SIDES-1:0] rd_req;
-  logic [NUM_SIDES-1:0] rd_urgent;
   logic [NUM_SIDES-1:0] rd_rsp_valid;
   bj_cell_row_t [NUM_SIDES-1:0] rd_rsp_row;
   logic [NUM_SIDES-1:0] tx_valid;
@@ -76,14 +75,13 @@ module tb_tx_port
   bj_cell_row_t mem[NUM_CELLS];
   int read_count[NUM_CELLS];
   int owner[NUM_CELLS];
-  int free_cells[$];
+  int free_cells[NUM_BANKS][$];
   frame_c frames[int];
   int queue[NUM_CLASSES][$];
   int popped[NUM_CLASSES][$];
   int head_gap[NUM_CLASSES];
   int preempt_change[NUM_CLASSES];
   logic [NUM_CLASSES-1:0] preempt_prev;
-  int grant_wait[NUM_SIDES];
   int side_q[NUM_SIDES][$];
   int retire_id[$];
   int retire_due[$];
@@ -96,7 +94,7 @@ module tb_tx_port
   bj_cell_t pipe_addr[NUM_SIDES][RD_LAT];
 
   // Test knobs
-  int rd_ready_pct = 70;
+  int spare_pct = 70;
   int sink_ready_pct = 75;
   int mgmt_ready_pct = 75;
   bit [NUM_SIDES-1:0] stall_side = '0;
@@ -105,9 +103,12 @@ module tb_tx_port
   bit bounded_grant = 1'b0;
   bit worst_grant = 1'b0;
   bit line_sink = 1'b0;
-  int hold_wait[NUM_SIDES];
-  int urgent_wait[NUM_SIDES];
-  bj_rd_req_t req_prev[NUM_SIDES];
+  int wheel = 0;
+  logic [NUM_BANKS-1:0] spare_q;
+  logic spare_pre_q;
+  int visit_bank;
+  logic [NUM_SIDES-1:0] owner_grant;
+  logic [NUM_SIDES-1:0] owner_prev;
   real sink_credit[NUM_SIDES];
   int dry_beats = 0;
   int displaced = 0;
@@ -147,7 +148,7 @@ module tb_tx_port
 
   // Results
   int checks = 0;
-  int urgent_reads = 0;
+  int burst_reads = 0;
   int cycle = 0;
   int next_id = 0;
   int frames_done = 0;
@@ -230,7 +231,6 @@ module tb_tx_port
       .rd_valid_o      (rd_valid),
       .rd_ready_i      (rd_ready),
       .rd_req_o        (rd_req),
-      .rd_urgent_o     (rd_urgent),
       .rd_rsp_valid_i  (rd_rsp_valid),
       .rd_rsp_row_i    (rd_rsp_row),
       .tx_valid_o      (tx_valid),
@@ -326,6 +326,34 @@ module tb_tx_port
   endtask
 
   // Frame model
+  // Read grants by the bank wheel. The port's read lane visits the banks in
+  // order and gives the bank to the express side first. A bank left to others
+  // at this cycle may still serve a waiting side as a spare visit.
+  always_comb begin
+    visit_bank = -1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (32'(wheel_lane(WHEEL_W'(wheel), b)) == LANE_READ0 + DutPort) visit_bank = b;
+    end
+    owner_grant = '0;
+    rd_ready = '0;
+    if (visit_bank >= 0) begin
+      if (rd_valid[SIDE_EXP] && 32'(rd_req[SIDE_EXP].addr[BANK_W-1:0]) == visit_bank)
+        owner_grant[SIDE_EXP] = 1'b1;
+      else if (rd_valid[SIDE_PRE] && 32'(rd_req[SIDE_PRE].addr[BANK_W-1:0]) == visit_bank)
+        owner_grant[SIDE_PRE] = 1'b1;
+    end
+    rd_ready = owner_grant;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic [NUM_SIDES-1:0] want;
+      for (int s = 0; s < NUM_SIDES; s++)
+        want[s] = rd_valid[s] && 32'(rd_req[s].addr[BANK_W-1:0]) == b;
+      if (b != visit_bank && spare_q[b] && want != '0) begin
+        if (want == '1) rd_ready[spare_pre_q] = 1'b1;
+        else rd_ready |= want;
+      end
+    end
+  end
+
   function automatic logic [31:0] crc_of(const ref byte unsigned octets[$]);
     logic [31:0] crc = 32'hFFFF_FFFF;
     foreach (octets[i]) begin
@@ -388,6 +416,7 @@ module tb_tx_port
   function automatic int make_frame(int cls, int kind, int len, bj_edit_e edit, bit err);
     frame_c f = new;
     int ncells;
+    int bank;
     bj_ts_t ts;
     f.id  = next_id++;
     f.cls = cls;
@@ -408,10 +437,15 @@ module tb_tx_port
     end
     append_fcs(f.received);
     ncells = (len + CELL_OCTETS - 1) / CELL_OCTETS;
+    // Cells in bank order from a random head bank
+    bank = $urandom_range(NUM_BANKS - 1, 0);
     for (int k = 0; k < ncells; k++) begin
-      int pick = $urandom_range(free_cells.size() - 1, 0);
-      f.cells.push_back(bj_cell_t'(free_cells[pick]));
-      free_cells.delete(pick);
+      int pick;
+      if (free_cells[bank].size() == 0) $fatal(1, "bank %0d has no free cell", bank);
+      pick = $urandom_range(free_cells[bank].size() - 1, 0);
+      f.cells.push_back(bj_cell_t'(free_cells[bank][pick]));
+      free_cells[bank].delete(pick);
+      bank = (bank + 1) % NUM_BANKS;
       owner[f.cells[k]] = f.id;
       read_count[f.cells[k]] = 0;
     end
@@ -528,7 +562,7 @@ module tb_tx_port
           if (read_count[f.cells[k]] != 1)
             $fatal(1, "frame %0d cell %0d read %0d times", f.id, k, read_count[f.cells[k]]);
           owner[f.cells[k]] = -1;
-          free_cells.push_back(int'(f.cells[k]));
+          free_cells[f.cells[k][BANK_W-1:0]].push_back(int'(f.cells[k]));
           checks++;
         end
         frames.delete(f.id);
@@ -863,24 +897,19 @@ module tb_tx_port
       head_desc[c]  <= queue[c].size() != 0 ? frames[queue[c][0]].desc : bj_desc_t'('x);
     end
 
-    // Grants: each cycle at random, after 0-2 cycles per request, or as late
-    // as the bank bounds allow (9 cycles once urgent, 35 otherwise)
+    // Wheel position, spare visits and bursts at the port's own visits
+    wheel <= (wheel + 1) % WHEEL_LEN;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (worst_grant) spare_q[b] <= 1'b0;
+      else if (bounded_grant) spare_q[b] <= 1'b1;
+      else spare_q[b] <= $urandom_range(99, 0) < spare_pct;
+    end
+    spare_pre_q <= 1'($urandom);
     for (int s = 0; s < NUM_SIDES; s++) begin
-      if (rd_valid[s] && rd_ready[s] && rd_urgent[s]) urgent_reads++;
-      if (rd_valid[s] && rd_ready[s]) grant_wait[s] = $urandom_range(2, 0);
-      else if (rd_valid[s] && grant_wait[s] > 0) grant_wait[s]--;
-      if (!rd_valid[s] || rd_ready[s] || rd_req[s] != req_prev[s]) begin
-        hold_wait[s]   = 0;
-        urgent_wait[s] = 0;
+      if (visit_bank >= 0) begin
+        if (owner_grant[s] && owner_prev[s]) burst_reads++;
+        owner_prev[s] = owner_grant[s];
       end
-      if (rd_valid[s] && !rd_ready[s]) begin
-        hold_wait[s]++;
-        if (rd_urgent[s]) urgent_wait[s]++;
-      end
-      req_prev[s] = rd_req[s];
-      if (worst_grant) rd_ready[s] <= urgent_wait[s] >= 9 || hold_wait[s] >= 35;
-      else if (bounded_grant) rd_ready[s] <= grant_wait[s] == 0;
-      else rd_ready[s] <= $urandom_range(99, 0) < rd_ready_pct;
 
       // A line-rate MAC takes a beat whenever it has earned one
       if (line_sink) begin
@@ -991,13 +1020,12 @@ module tb_tx_port
     for (int i = 0; i < NUM_CELLS; i++) begin
       owner[i] = -1;
       read_count[i] = 0;
-      free_cells.push_back(i);
+      free_cells[i%NUM_BANKS].push_back(i);
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       head_gap[c] = 0;
       preempt_change[c] = 0;
     end
-    foreach (grant_wait[s]) grant_wait[s] = 0;
     for (int s = 0; s < NUM_SIDES; s++) begin
       pos[s] = 0;
       started[s] = 1'b0;
@@ -1018,7 +1046,9 @@ module tb_tx_port
     head_desc = '0;
     rd_rsp_valid = '0;
     rd_rsp_row = '0;
-    rd_ready = '0;
+    spare_q = '0;
+    spare_pre_q = 1'b0;
+    owner_prev = '0;
     sink_ready = '0;
     mgmt_tready = 1'b0;
 
@@ -1033,9 +1063,9 @@ module tb_tx_port
 
     if (DutPort == MGMT_PORT) base_tests();
     else schedule_tests();
-    // Frames of three cells and more start with reads flagged urgent
-    if (urgent_reads == 0) $fatal(1, "no read was flagged urgent");
-    $display("%s: %0d urgent reads", TbName, urgent_reads);
+    // Frames longer than their staged cells are read at consecutive visits
+    if (burst_reads == 0) $fatal(1, "no read was granted at the visit after its last");
+    $display("%s: %0d reads at the visit after the last", TbName, burst_reads);
     if (DutPort == MGMT_PORT && select_checks == 0) $fatal(1, "no joint selection was timed");
     $display("%s: %0d first beats timed after %0d joint selections", TbName, select_checks,
              joint_starts);
@@ -1068,7 +1098,7 @@ module tb_tx_port
     end
 
     // Edited frames whose last cell holds only old FCS octets, back to back
-    rd_ready_pct   = 8;
+    spare_pct   = 8;
     sink_ready_pct = 100;
     for (int base = 64; base <= 256; base += 64) begin
       for (int len = base + 1; len <= base + 4; len++) begin
@@ -1081,7 +1111,7 @@ module tb_tx_port
       end
     end
     wait_idle();
-    rd_ready_pct = 70;
+    spare_pct = 70;
     sink_ready_pct = 75;
 
     // Strict priority on the express side, behind a stalled frame
@@ -1134,15 +1164,15 @@ module tb_tx_port
 
     // Random traffic, class status changes, holds and random readiness
     random_traffic(RandomFrames, 1'b1);
-    rd_ready_pct   = 30;
+    spare_pct   = 30;
     sink_ready_pct = 95;
     random_traffic(RandomFrames / 3, 1'b1);
-    rd_ready_pct   = 95;
+    spare_pct   = 95;
     sink_ready_pct = 40;
     random_traffic(RandomFrames / 3, 1'b0);
 
-    // Sinks always ready and grants a few cycles late: no side runs dry
-    rd_ready_pct = 60;
+    // Sinks always ready and fewer spare visits: no side runs dry
+    spare_pct = 60;
     sink_ready_pct = 100;
     rate_check = 1'b1;
     random_traffic(RandomFrames / 3, 1'b0);
@@ -1162,7 +1192,7 @@ module tb_tx_port
     bounded_grant = 1'b0;
 
     // Management port through the gearbox
-    rd_ready_pct  = 70;
+    spare_pct  = 70;
     gb_mode <= 1'b1;
     random_traffic(GearboxFrames, 1'b1);
     mgmt_ready_pct = 100;
@@ -1443,9 +1473,9 @@ module tb_tx_port
 
   // Gates, hold, length-aware gating, the shaper, transmit records and
   // timestamps on a network port
-  // Long frames on both sides with every read granted as late as the bank
-  // bounds allow, and a MAC that takes beats at exactly 25 Gb/s. No side may
-  // run dry inside a frame.
+  // Long frames on both sides with reads served only at the port's own
+  // visits of the wheel, and a MAC that takes beats at exactly 25 Gb/s. No
+  // side may run dry inside a frame.
   task automatic read_bounds();
     int lens[4] = '{9216, 1518, 9216, 200};
     cfg.speed <= SPEED_25G;
@@ -1465,7 +1495,7 @@ module tb_tx_port
     wait_cycles(4);
     $display("%s: read bounds: %0d dry cycles, %0d staging reads displaced", TbName, dry_beats,
              displaced);
-    if (dry_beats != 0) $fatal(1, "a side ran dry inside a frame with reads at their bounds");
+    if (dry_beats != 0) $fatal(1, "a side ran dry inside a frame with reads at its own visits");
     if (displaced == 0) $fatal(1, "no staging read was displaced at a frame start");
     checks++;
   endtask
@@ -1474,7 +1504,7 @@ module tb_tx_port
     int exp_mark;
     int pre_mark;
     ts_req_pct = 30;
-    rd_ready_pct = 70;
+    spare_pct = 70;
     sink_ready_pct = 75;
 
     // Random traffic with schedule holds toggling under it
