@@ -189,51 +189,58 @@ at one 64-bit beat per cycle. A MAC may take beats faster than its line rate,
 and ``tvalid`` can then drop in the middle of a frame, but never for longer
 than the time the MAC has gained.
 
-Inside the switch this rests on the read bound of the buffer manager. A
-64-octet cell lasts 6.55 cycles on a 25 Gb/s wire, and a transmit side keeps
-two reads in flight, so the turnaround of a read (the cycle it is issued, its
-wait for the bank, and the 3 cycles to the returned row) must stay under the
-13.1 cycles of two cells. The two reads of a side wait at the banks at the
-same time, one on the side's own read stream and one on the other side's
-stream of the port, which that side lends while it has no urgent read of its
-own, so their waits don't add up. Each side flags its reads
-urgent while its frame is in flight, still has reads to issue and the side
-holds fewer than three rows of the frame (read back or granted). The
-preemptable side keeps its flag while an express frame of the port starts,
-because the MAC goes on sending the preemptable frame until it preempts it.
-An urgent read goes ahead of every other request at its bank, in a write
-slot too as long as the bank has not given four write slots to urgent reads
-in the last 50 cycles. The urgent reads of a port share one place in the
-bank's round-robin, so a read waits at most 9 cycles, and the turnaround is
-at most 13. Without those write slots the wait is at most 17 cycles, which
-happens only when nine ports meet at one bank twice within 50 cycles. When
-both streams of a port hold urgent reads for the same bank, the second one
-waits for the next turn of the port, and the proof of the bank arbiter does
-not cover that case.
+Inside the switch this rests on the bank wheel of the buffer manager and on
+the depth of staging. Each port has one read lane, which visits the eight
+banks in order once per turn of 22 cycles, 2 or 3 cycles apart, and the cells
+of a frame lie in consecutive banks. A side loads its next cell read in the
+cycle after each grant, so it takes every visit of its lane while it has room
+for the row and gets a cell every 2 or 3 cycles, against one cell per 6.55
+cycles on a 25 Gb/s wire. At a visit the port's express side goes first. Its
+staging reads stand back from a bank that the preemptable side's frame read
+needs, so that a staging read never costs a frame a turn. Reads carry no
+urgency.
 
-At a frame start cells 0 and 1 come from staging, and the reads of cells 2
-and 3 are issued in the start cycle, ahead of any staging read that is still
-waiting. The row of cell 2 is back within 13 cycles of the start. By the
-count below that is not soon enough at 25 Gb/s. The first beat leaves 4 cycles after the start, a
-returned row takes 5 cycles to reach the MAC, and the first beat of cell 2 is
-due 8 beats (13 cycles) after the first, so the row must be back by about 12
-cycles after the start. A popped frame needs it 2 cycles sooner, because the
-last beat out of cell 1 already takes 4 octets of cell 2. A side whose cell 2
-read waits close to its 9-cycle bound can therefore run dry at octet 128, or
-at octet 112 when popped, and ``start_align`` fails that way
-(``dv/tests/known_failures.txt``). The margin of 13 cycles was worked out
-without the 5 cycles from row to MAC. ``tb_tx_port_net``, whose bank model
-grants every urgent read after exactly 9 cycles, does not show the gap, and
-why it differs from the top-level trace is not known yet.
+A read that misses the visit of its bank gets the bank a full turn later.
+That can happen to the first read of a frame, and to a side that had no room
+for its next row when the lane passed. The row then takes 3 cycles to come
+back and 2 more to reach the MAC, so the longest wait is 22 + 3 + 2 = 27
+cycles. A side starts a frame only when the cells staged for it last that
+long at the port's speed, or hold the whole frame:
 
-Every later read
-is issued in the cycle the row that names it returns. A side whose every
-urgent read waits the full 9 cycles gets a row every 12 cycles on each of
-its two reads, one row per 6 cycles in all, which is faster than the wire.
-This needs the two reads in flight at different banks, which holds while the
-cells of a frame lie in consecutive banks. The buffer manager ensures that
-while every bank has free cells. When banks run empty a frame can collect
-several cells in one bank, and then a side can run dry inside a frame.
+.. list-table::
+   :header-rows: 1
+
+   * - Speed
+     - Cycles per 64-octet cell
+     - Cells staged before a start
+   * - 1 Gb/s
+     - 163.8
+     - 1
+   * - 2.5 Gb/s
+     - 65.5
+     - 1
+   * - 10 Gb/s
+     - 16.4
+     - 2
+   * - 25 Gb/s
+     - 6.55
+     - 5
+
+Each side keeps up to 6 rows of its frame in hand (in its cell FIFO or on
+their way back), one more than the deepest staging, because a side that
+finds no room when the lane passes waits a turn and by then holds one row
+fewer. The first beat of a frame leaves from the staged cells while the
+first read waits, and from then on the side refills in one pass of its lane
+whenever it has room. The management port's host takes one 64-bit beat per
+cycle, a cell per 8 cycles, and the port stages 5 cells whatever its speed
+setting.
+
+The proof ``tx_no_underrun`` checks this rule on one side at the reduced
+size of the proofs (a wheel of 8 cycles, banks 1 cycle apart, 2 cells staged
+at 25 Gb/s) with a MAC that takes beats at exactly 25 Gb/s from any phase.
+The rule needs cells in bank order. A frame that finds no free cell in its
+next bank is truncated, so a side never meets two cells of one frame in one
+bank.
 
 Management port
 ---------------
@@ -1036,7 +1043,7 @@ in the cycle its first beat is offered (``tvalid`` rises). With the sink ready
 the first beat is offered 4 cycles after selection. A frame of a class is
 eligible when all of these hold:
 
-* it is at the head of its queue with its first two cells staged in the
+* it is at the head of its queue with its first cells staged in the
   transmit adapter,
 * the class's transmission gate is open in that cycle,
 * it passes length-aware gating, when that applies to its side,
@@ -1195,11 +1202,24 @@ Prefetch and express delay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Each port takes up to two frames of every class out of their queue before it
-sends them and reads their first two cells, so that short frames can follow
-each other at line rate. Such frames no longer count in ``QUEUE_FRAMES``, and
-a cell's admission charge is released once every copy has read it, which for
-the first two cells can be before the frame is sent. A stalled egress
-therefore holds two frames of each class outside its queues.
+sends them and stages their first cells (the count for the port's speed given
+under Stream format), so that short frames can follow each other at line rate
+and a long frame does not run dry while its first read waits. Such frames no
+longer count in ``QUEUE_FRAMES``, and a cell's admission charge is released
+once every copy has read it, which for the staged cells can be before the
+frame is sent. A stalled egress therefore holds two frames of each class
+outside its queues.
+
+A frame becomes eligible only once its cells are staged. Staging reads go
+through the side's read lane in bank order. The first one waits at most one
+turn (22 cycles) and its row 3 more cycles. Each later staged cell is named
+by the row two before it, whose pointer reaches the staging block about 5
+cycles after that row's grant, by which time the lane has usually passed the
+cell's bank, so the read waits for the next turn. Five staged cells at
+25 Gb/s can therefore take about three turns and the RAM, some 75 cycles
+after the pop, and more when the side's own frame reads or, for express
+heads, a preemptable frame's reads take the same banks. This wait ends
+before eligibility and is not part of the express delay below.
 
 ``exp_eligible_o`` is high while an express frame is eligible by the rules
 above and the express side is idle, and stays high until the frame's first

@@ -18,9 +18,9 @@ the last beat of the current frame is left (see below). Port 8 drives
 We pop queue heads into the adapter ahead of time. Each class has two
 entries in the staging block, and a head goes into a free entry as soon as
 the queue shows one. So while a frame of a class is on the wire, the next one
-or two frames of that class are already popped and have their first two
-cells staged, and back-to-back frames are only limited by the side's own
-gap between frames.
+or two frames of that class are already popped and have their first cells
+staged, and back-to-back frames are only limited by the side's own gap
+between frames.
 
 Selection
 ---------
@@ -237,10 +237,12 @@ Prefetch and staging
 --------------------
 
 Each class has two entries, and each entry holds one popped descriptor and
-two rows of the staging RAM, a ``bj_ram_tp`` of 32 rows addressed by class,
-entry and cell. The RAM is kept as two copies written together, one read by
-each side's fetcher, so the two sides can start frames in the same cycle and
-both offer their first beat 4 cycles after selection. An entry is in one of three states:
+up to ``TX_STAGE_MAX`` (5) rows of the staging RAM, a ``bj_ram_tp`` of 128
+rows addressed by class, entry and cell (eight row slots per entry, so the
+address is a plain concatenation). The RAM is kept as two copies written
+together, one read by each side's fetcher, so the two sides can start frames
+in the same cycle and both offer their first beat 4 cycles after selection.
+An entry is in one of three states:
 
 .. list-table::
    :header-rows: 1
@@ -264,29 +266,57 @@ when that one is free. ``pop_o[c]`` depends only on ``head_valid_i[c]`` and
 the entry state, so a head is taken in the cycle it shows up. When a frame is
 selected its entry becomes locked and the front pointer moves to the other
 entry. For example, with frames A, B and C queued in one class, A and B are
-popped into entries 0 and 1. A starts, entry 0 is locked for a cycle or two,
-and then C is popped into it while B waits in entry 1 as the next frame.
+popped into entries 0 and 1. A starts, entry 0 is locked while its staged
+rows are fetched, and then C is popped into it while B waits in entry 1 as
+the next frame.
 
-The first two cells of a held entry (one for a one-cell frame) are read into
-the staging RAM. Cell 0 is read from ``desc.head`` and cell 1 from
-``desc.second``, so the two reads go out back to back. The reads go through
-the read stream of the class's side at that moment, so express heads are
-staged with express bank priority. Each side picks the highest class and,
-within a class, the front entry first. Each side reader takes staging reads
-only when it has no read of its own frame to issue.
+An entry stages as many cells as cover the longest wait of the frame's first
+bank read at the port's speed, or the whole frame if it is shorter. The
+counts come from ``tx_stage_depth`` in ``bj_pkg``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Speed
+     - Cells staged
+   * - 1 Gb/s, 2.5 Gb/s
+     - 1
+   * - 10 Gb/s
+     - 2
+   * - 25 Gb/s, and the management port
+     - 5
+
+The depth is the wait, one turn of the wheel (22 cycles) plus ``RD_LAT`` and
+2 cycles from the request flop to the MAC, divided by the cycles a cell lasts
+on the wire and rounded up. For 25 Gb/s that is 27 / 6.55, so 5 cells. A
+class is staged (``staged_o``) once that many rows are written and no
+staging read of the entry is still in flight, and only a staged class can be
+selected, so the rule also holds the express delay: an express head is
+eligible only once it is staged.
+
+Cell 0 is read from ``desc.head`` and cell 1 from ``desc.second``. Every
+later cell ``k`` is named by the ``next2`` pointer of row ``k - 2``, which we
+keep per entry in two registers by the parity of the cell index. A read of
+cell ``k`` is only issued once row ``k - 2`` is written. When the entry is
+complete these registers hold the addresses of the first two cells the reader
+will need, and they are handed to the reader at the start with the count of
+staged rows. The reads go through the read stream of the class's side at that
+moment, so express heads are staged with express bank priority. Each side
+picks the highest class and, within a class, the front entry first. Each side
+reader takes staging reads only when it has no read of its own frame to
+issue.
 
 Both sides' staging rows share the single write port. Each side has a
 two-entry write FIFO in front of it, the express FIFO goes first, and a side
 issues a staging read only while its FIFO has room for the row, counting rows
-still in flight. For each entry we keep the number of rows issued and written,
-and the ``next1`` and ``next2`` pointers of row 1. These are the addresses of
-cells 2 and 3, which the reader needs at the start. Staged rows were counted
-as reads, so the reader never reads them again.
+still in flight. Staged rows were counted as reads, so the reader never reads
+them again.
 
-With immediate bank grants a head is staged about 7 cycles after its pop:
-request register, ``RD_LAT``, write FIFO and RAM write for two reads in a row.
-Bank waits and the side's own frame reads add to that, but the second entry
-hides it from back-to-back frames.
+A pointer reaches the entry about 5 cycles after its row's grant (request
+flop, ``RD_LAT``, write FIFO and RAM write), which is usually after the lane
+has passed the bank it names. Staging therefore takes about one turn per two
+cells after the first wait, some 75 cycles for five cells at 25 Gb/s, and
+the second entry hides it from back-to-back frames.
 
 Note that a pop no longer marks a frame start. The queue manager sees up to
 two frames per class leave the queue before they are sent, and a frame
@@ -295,81 +325,63 @@ reported by ``tx_stat_o`` may have been popped well before.
 Reader
 ------
 
-The reader of a side has two request registers towards the buffer manager,
-and each stays valid until its grant. The main register sits on the side's
-own read stream and carries both frame reads and staging reads. The second
-register carries frame reads only. The adapter puts it on the other side's
-read stream whenever that stream has no request of its own, or only one that
-is not urgent while the second read is (see "Shared read streams" below).
-At the start the reader is given the addresses of cells 2 and 3 and loads
-both reads in the start cycle, cell 2 into the main register. A staging read
-that still waits in the main register then moves to a parked register and
-goes out after the frame reads. The same happens later in the frame whenever
-a frame read finds both registers taken and the main one holds a staging
-read, so a frame read never waits behind a staging read. These are the only
-cases in which a request changes before its grant.
+The reader of a side reads the cells that staging did not hold, from one
+request flop on the side's read stream that stays valid until its grant. At
+the start it is given the count of staged rows and the addresses of the next
+two cells. After every grant it loads the next known cell into the flop in
+the same cycle, so the request is ready for the lane's visit to the next
+bank. Each row that comes back gives ``next2``, the address of the cell two
+ahead, which is queued as long as that cell is still part of the frame by
+``desc.cells``. With ``RD_LAT`` of 3 and visits at least 2 cycles apart, the
+row of cell ``n`` is back before the visit to the bank of cell ``n + 2``, so
+the reader takes every visit of its lane while it has room. For example, a
+25 Gb/s frame of 24 cells at a port whose lane visits bank 3 at cycle 100
+and bank 4 at cycle 103 has cell 5 granted at 100, cell 6 loaded at 101 and
+granted at 103, and cell 7 loaded from the row of cell 5 at 103.
 
-Each row of cell ``n`` that comes back gives ``next2``, the address of cell
-``n + 2``, which is loaded in the same cycle when a register is free, or
-queued, as long as that cell is still part of the frame by ``desc.cells``.
-The reader never follows a pointer of the last cell. At most two frame reads
-are out at a time. The two reads wait at different banks, so their rows can
-come back in either order or in the same cycle. Each read carries the parity
-of its cell index, and a row whose cell is not the next one in order waits
-in a held row register until the row before it has come back. Rows go into
-an eight-row cell FIFO in cell order, and a read is only issued when the
-FIFO can take its row, because responses have no ready. The FIFO keeps its
-rows in a two-port RAM behind one output register (``bj_tx_row_fifo``), so
-it shows the same handshake and fill as a FIFO in flops. Shift registers of
-``RD_LAT`` stages tell whether a response on the own stream is a staging row
-or a frame row, and which parity each row has.
+Rows go into a cell FIFO of ``TX_READ_CELLS`` (6) rows in cell order, and a
+read is only loaded when the FIFO has room for its row, counting reads loaded
+or in flight, because responses have no ready. When the FIFO is full the
+lane passes by, and the next read waits for the next turn. The FIFO then
+still holds 5 rows, which last 33 cycles at 25 Gb/s, more than the 27 of the
+wait. The FIFO keeps its rows in a two-port RAM behind one output register
+(``bj_tx_row_fifo``), so it shows the same handshake and fill as a FIFO in
+flops. A shift register of ``RD_LAT`` stages tells whether a response is a
+staging row or a frame row. All reads of a side go through one stream with a
+fixed latency, so rows come back in order.
 
-The reader raises its urgent flag while its frame still has reads to grant
-and fewer than three of its rows are in the FIFO, held, or granted and on
-their way back. The flag is registered from the next cycle's state and
-applies to whatever request holds either register, staging reads included.
-With a limit of two rows a 25 Gb/s side ran dry in ``tb_tx_port_net`` when
-every read waited its full bound, because the fetcher takes rows out of the
-FIFO up to two rows before it sends them. The adapter passes the flag on
-only while the side has a frame in flight. The preemptable side keeps its
-flag while an express frame starts, because the MAC goes on taking its
-beats until it preempts the frame at a fragment boundary. Both sides of a
-port can therefore be urgent for a while. The buffer manager serves urgent
-reads first (``doc/buffer_manager.rst``, "Transmit read bounds"). On a
-network port the express side's flag comes from the side reader only, and
-it also covers a cut-through read that holds the stream while the side
-reader is urgent. ``tb_tx_port`` fails when no read is ever flagged urgent.
+Staging reads share the request flop. A staging read that still waits in the
+flop when a frame read is ready moves to a parked register and goes out
+after the frame reads, so a frame read never waits behind a staging read.
+This is the only case in which a request changes before its grant.
 
-A read flagged urgent is granted within 9 cycles and its row is back 3
-cycles later, and the next read of that register is loaded in the cycle the
-row returns. Each register therefore brings a row every 12 cycles, and the
-two together one row per 6 cycles, which is more than the one cell per 6.55
-cycles that a 25 Gb/s side needs. ``tb_tx_port_net`` checks this in its
-read-bound case, which grants every urgent read after exactly 9 cycles and
-every other read after 35, with a MAC that takes beats at exactly 25 Gb/s,
-and fails on any cycle in which a side runs dry inside a frame. The same
-bench also checks that a side with its sink always ready sends at least one
-beat per 1.64 cycles while the banks grant 60 % of the requests.
+Sharing the read lane
+~~~~~~~~~~~~~~~~~~~~~
 
-Shared read streams
-~~~~~~~~~~~~~~~~~~~
+Both sides of a port share its read lane, and at a visit the express side's
+request goes first. A frame read of the express side rightly wins, but an
+express staging read at the bank that the preemptable side's frame read needs
+would cost that frame a turn, and a few of those in a row would empty it. So
+the express reader withdraws a staging read while the preemptable reader
+holds a frame read for the same bank, and presents it again once that read
+is granted. ``rd_valid_o`` of the express side is the request flop's valid
+less this compare of two 3-bit bank fields of flops. On a network port the
+express stream is shared with the cut-through reader through
+``bj_tx_ct_rdmux``, which gives the stream to the request that is already
+waiting, and releases it when a waiting staging read is withdrawn.
 
-Each side's read stream carries that side's own requests and the second
-frame read of the other side. The own request goes first, except that an
-urgent second read goes ahead of an own request that is not urgent. When the
-choice moves to the other request, the request that loses the stream has
-not been granted, and the arbiter keeps no state for it. A shift register of
-``RD_LAT`` stages sends each response back to the side that made the read.
-The request of the second read keeps the release fields of its own frame,
-so the bank credits the right context whichever stream carried it. Because
-at most one side of a port drains at a time, apart from the start of an
-express frame beside a preemptable one, the other side's stream is mostly
-free.
+``tb_tx_port_net`` checks the burst reads in its read-bound case. Its bank
+model grants reads only at the visits of the port's read lane on the
+22-cycle wheel, express first, with no spare visits, and a MAC takes beats at
+exactly 25 Gb/s. The bench fails on any cycle in which a side runs dry inside
+a frame, and also fails when no read is ever granted at the visit right after
+the side's previous one. Elsewhere the model adds spare visits at random, as
+the buffer manager gives out visits that their owners leave unused.
 
 Fetcher and editor
 ------------------
 
-The fetcher takes rows 0 and 1 from its own copy of the staging RAM and the rest from the cell FIFO, into a current
+The fetcher takes the staged rows from its own copy of the staging RAM and the rest from the cell FIFO, into a current
 and a next row register. It cuts the current row into beats by its ``count``
 field. When a row arrives while both registers are empty, its first beat is
 offered in the same cycle, which saves a cycle at the start of every frame.

@@ -1570,6 +1570,17 @@ when CI stopped them two hours later.
      - The first beat is offered within 4 cycles of the first cycle of
        ``exp_eligible_o``, counted as ``bj_tx_assert_express`` counts, and
        never without such a cycle.
+   * - ``tx_no_underrun``
+     - ``bj_tx_reader`` and ``bj_tx_fetch`` of one side with ``BJ_FORMAL``
+       (a wheel of 8 cycles, 2 cells staged at 25 Gb/s), one frame of 1 to
+       32 cells from a free head bank, started at a free cycle with its
+       staged rows in place, reads granted only at the visits of the side's
+       read lane with rows 3 cycles later, free staging reads sharing the
+       request flop, and a MAC that takes a beat whenever its 25 Gb/s credit
+       (78.125 bits per cycle from a free phase) allows
+     - Once the first beat is taken, a beat is ready at every later slot of
+       the MAC until the last one. Task ``less`` stages one cell fewer and
+       must fail.
 
 With the descriptor reserve, ``make formal-queue_manager`` proved in 2 min
 14 s and ``make formal-queue_free`` in 20 min of wall time (k-induction) on

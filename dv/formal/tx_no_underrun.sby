@@ -5,7 +5,7 @@ less
 [options]
 prove: mode prove
 less: mode bmc
-less: depth 60
+less: depth 20
 
 [engines]
 prove: abc pdr

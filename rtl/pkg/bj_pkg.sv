@@ -747,7 +747,7 @@ package bj_pkg;
   // through the longest wait of its first bank read: one turn of the wheel,
   // the bank RAM and the path from the request flop to the MAC. Cycles per
   // 64-octet cell are in sixteenths and rounded down.
-  localparam int TX_READ_PATH = 4;
+  localparam int TX_READ_PATH = 2;
   localparam int TX_WAIT16 = 16 * (WHEEL_LEN + RD_LAT + TX_READ_PATH);
   localparam int TX_STAGE_1G = (TX_WAIT16 + 2621 - 1) / 2621;
   localparam int TX_STAGE_2G5 = (TX_WAIT16 + 1048 - 1) / 1048;

@@ -136,13 +136,18 @@ module bj_tx_adapter
   logic [NUM_SIDES-1:0] ed_end_valid;
   logic [NUM_SIDES-1:0] fetch_ready;
   logic [NUM_SIDES-1:0] frame_rd_valid;
+  bj_speed_e stage_speed;
   logic [NUM_SIDES-1:0][BANK_W-1:0] frame_rd_bank;
+
+  // The host takes a 64-bit beat per cycle, a cell per 8 cycles, so the
+  // management port stages as deep as a 25 Gb/s port
+  assign stage_speed = PORT == MGMT_PORT ? SPEED_25G : speed_i;
 
   bj_tx_stage u_stage (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .init_done_i  (init_done_i),
-      .speed_i      (speed_i),
+      .speed_i      (stage_speed),
       .preempt_i    (preempt_i),
       .head_valid_i (head_valid_i),
       .head_desc_i  (head_desc_i),
