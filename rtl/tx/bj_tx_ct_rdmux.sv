@@ -9,23 +9,23 @@
 module bj_tx_ct_rdmux
   import bj_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
+    input  logic       clk_i,
+    input  logic       rst_ni,
     // Side reader
-    input  logic         side_valid_i,
-    output logic         side_ready_o,
-    input  bj_rd_req_t   side_req_i,
-    output logic         side_rsp_valid_o,
+    input  logic       side_valid_i,
+    output logic       side_ready_o,
+    input  bj_rd_req_t side_req_i,
+    output logic       side_rsp_valid_o,
     // Cut-through reader
-    input  logic         ct_valid_i,
-    output logic         ct_ready_o,
-    input  bj_rd_req_t   ct_req_i,
-    output logic         ct_rsp_valid_o,
+    input  logic       ct_valid_i,
+    output logic       ct_ready_o,
+    input  bj_rd_req_t ct_req_i,
+    output logic       ct_rsp_valid_o,
     // Buffer manager
-    output logic         rd_valid_o,
-    input  logic         rd_ready_i,
-    output bj_rd_req_t   rd_req_o,
-    input  logic         rd_rsp_valid_i
+    output logic       rd_valid_o,
+    input  logic       rd_ready_i,
+    output bj_rd_req_t rd_req_o,
+    input  logic       rd_rsp_valid_i
 );
 
   typedef struct packed {
@@ -59,7 +59,7 @@ module bj_tx_ct_rdmux
     end
   end
 
-  assign ct_rsp_valid_o = rd_rsp_valid_i && flight_q[RD_LAT-1].ct;
+  assign ct_rsp_valid_o   = rd_rsp_valid_i && flight_q[RD_LAT-1].ct;
   assign side_rsp_valid_o = rd_rsp_valid_i && !flight_q[RD_LAT-1].ct;
 
   `BJ_ASSERT(RdmuxRspExpected, rd_rsp_valid_i == flight_q[RD_LAT-1].valid)

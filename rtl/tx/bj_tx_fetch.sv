@@ -234,7 +234,8 @@ module bj_tx_fetch
   `BJ_ASSERT(FetchBeatStable, beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(beat_o))
   `BJ_ASSERT(FetchLeavesWithRow, next_valid_q |-> cur_leaves == (cur_free && cur_valid_q))
   `BJ_ASSERT(FetchSourceBound, source_q <= cells_q)
-  `BJ_ASSERT(FetchStagedInFrame, start_i |-> start_staged_i != '0 && start_staged_i <= start_cells_i
-                                 && 32'(start_staged_i) <= TX_STAGE_MAX)
+  `BJ_ASSERT(
+      FetchStagedInFrame,
+      start_i |-> start_staged_i != '0 && start_staged_i <= start_cells_i && 32'(start_staged_i) <= TX_STAGE_MAX)
 
 endmodule

@@ -13,37 +13,37 @@ module bj_tx_reader
     parameter  int CELL_DEPTH = TX_READ_CELLS,
     localparam int TagW       = TX_STAGE_TAG_W
 ) (
-    input  logic                                 clk_i,
-    input  logic                                 rst_ni,
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
     // Frame start
-    input  logic                                 start_i,
-    input  bj_desc_t                             start_desc_i,
-    input  logic         [FRAME_CELLS_W-1:0]     start_first_i,
-    input  bj_cell_t                             start_next1_i,
-    input  bj_cell_t                             start_next2_i,
+    input  logic                             start_i,
+    input  bj_desc_t                         start_desc_i,
+    input  logic         [FRAME_CELLS_W-1:0] start_first_i,
+    input  bj_cell_t                         start_next1_i,
+    input  bj_cell_t                         start_next2_i,
     // Staging reads
-    input  logic                                 stage_valid_i,
-    output logic                                 stage_ready_o,
-    input  bj_rd_req_t                           stage_req_i,
-    input  logic         [         TagW-1:0]     stage_tag_i,
-    output logic                                 stage_rsp_valid_o,
-    output logic         [         TagW-1:0]     stage_rsp_tag_o,
-    output bj_cell_row_t                         stage_rsp_row_o,
+    input  logic                             stage_valid_i,
+    output logic                             stage_ready_o,
+    input  bj_rd_req_t                       stage_req_i,
+    input  logic         [         TagW-1:0] stage_tag_i,
+    output logic                             stage_rsp_valid_o,
+    output logic         [         TagW-1:0] stage_rsp_tag_o,
+    output bj_cell_row_t                     stage_rsp_row_o,
     // Buffer manager
-    output logic                                 rd_valid_o,
-    input  logic                                 rd_ready_i,
-    output bj_rd_req_t                           rd_req_o,
-    input  logic                                 rd_rsp_valid_i,
-    input  bj_cell_row_t                         rd_rsp_row_i,
+    output logic                             rd_valid_o,
+    input  logic                             rd_ready_i,
+    output bj_rd_req_t                       rd_req_o,
+    input  logic                             rd_rsp_valid_i,
+    input  bj_cell_row_t                     rd_rsp_row_i,
     // Frame read of the other side, and our own, by the bank they need
-    input  logic                                 yield_valid_i,
-    input  logic         [       BANK_W-1:0]     yield_bank_i,
-    output logic                                 frame_valid_o,
-    output logic         [       BANK_W-1:0]     frame_bank_o,
+    input  logic                             yield_valid_i,
+    input  logic         [       BANK_W-1:0] yield_bank_i,
+    output logic                             frame_valid_o,
+    output logic         [       BANK_W-1:0] frame_bank_o,
     // Rows of the frame in progress, from the first unstaged cell on
-    output logic                                 cell_valid_o,
-    input  logic                                 cell_ready_i,
-    output bj_cell_row_t                         cell_row_o
+    output logic                             cell_valid_o,
+    input  logic                             cell_ready_i,
+    output bj_cell_row_t                     cell_row_o
 );
 
   localparam int CellCountW = $clog2(CELL_DEPTH + 1);
@@ -271,17 +271,14 @@ module bj_tx_reader
   `BJ_ASSERT(ReaderAheadBound, 32'(addr_count_q) + 32'(pend_q) <= Ahead)
   `BJ_ASSERT(ReaderRoomBound, 32'(cell_count) + 32'(pend_q) <= CELL_DEPTH)
   `BJ_ASSERT(ReaderStartIdle, start_i |-> pend_q == '0 && addr_count_q == '0 && cell_count == '0)
-  `BJ_ASSERT(ReaderStartInFrame, start_i |-> start_first_i != '0
-                                 && start_first_i <= start_desc_i.cells)
+  `BJ_ASSERT(ReaderStartInFrame,
+             start_i |-> start_first_i != '0 && start_first_i <= start_desc_i.cells)
   `BJ_ASSERT(ReaderLastAtEnd, frame_rsp |-> rd_rsp_row_i.last == (return_index_q + 1'b1 == cells_q))
   `BJ_ASSERT(ReaderParkFree, slot_valid_q && slot_stage_q |-> !park_valid_q)
   `BJ_ASSERT(ReaderParkOnlyStage, displace |-> slot_stage_q)
-  `BJ_ASSERT(ReaderNextAfterGrant, slot_fire && !slot_stage_q && want_frame |=> rd_valid_o
-                                   && !slot_stage_q)
-  `BJ_ASSERT(
-      ReaderFrameHeld,
-      frame_valid_o && !rd_ready_i |=> frame_valid_o && $stable
-      (slot_req_q))
+  `BJ_ASSERT(ReaderNextAfterGrant,
+             slot_fire && !slot_stage_q && want_frame |=> rd_valid_o && !slot_stage_q)
+  `BJ_ASSERT(ReaderFrameHeld, frame_valid_o && !rd_ready_i |=> frame_valid_o && $stable(slot_req_q))
   `BJ_ASSERT_KNOWN(ReaderValidKnown, rd_valid_o)
 
 endmodule

@@ -17,40 +17,40 @@ module bj_tx_stage
 #(
     localparam int TagW = TX_STAGE_TAG_W
 ) (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
-    input  logic                                     init_done_i,
-    input  bj_speed_e                                speed_i,
-    input  logic         [NUM_CLASSES-1:0]           preempt_i,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              init_done_i,
+    input  bj_speed_e                                         speed_i,
+    input  logic         [NUM_CLASSES-1:0]                    preempt_i,
     // Queue heads
-    input  logic         [NUM_CLASSES-1:0]           head_valid_i,
-    input  bj_desc_t     [NUM_CLASSES-1:0]           head_desc_i,
-    output logic         [NUM_CLASSES-1:0]           pop_o,
+    input  logic         [NUM_CLASSES-1:0]                    head_valid_i,
+    input  bj_desc_t     [NUM_CLASSES-1:0]                    head_desc_i,
+    output logic         [NUM_CLASSES-1:0]                    pop_o,
     // Frame starts
-    input  logic         [  NUM_SIDES-1:0]           start_i,
-    input  bj_class_t    [  NUM_SIDES-1:0]           start_class_i,
+    input  logic         [  NUM_SIDES-1:0]                    start_i,
+    input  bj_class_t    [  NUM_SIDES-1:0]                    start_class_i,
     // Staging reads, handed to the side readers
-    output logic         [  NUM_SIDES-1:0]           req_valid_o,
-    input  logic         [  NUM_SIDES-1:0]           req_ready_i,
-    output bj_rd_req_t   [  NUM_SIDES-1:0]           req_o,
-    output logic         [  NUM_SIDES-1:0][TagW-1:0] req_tag_o,
-    input  logic         [  NUM_SIDES-1:0]           rsp_valid_i,
-    input  logic         [  NUM_SIDES-1:0][TagW-1:0] rsp_tag_i,
-    input  bj_cell_row_t [  NUM_SIDES-1:0]           rsp_row_i,
+    output logic         [  NUM_SIDES-1:0]                    req_valid_o,
+    input  logic         [  NUM_SIDES-1:0]                    req_ready_i,
+    output bj_rd_req_t   [  NUM_SIDES-1:0]                    req_o,
+    output logic         [  NUM_SIDES-1:0][         TagW-1:0] req_tag_o,
+    input  logic         [  NUM_SIDES-1:0]                    rsp_valid_i,
+    input  logic         [  NUM_SIDES-1:0][         TagW-1:0] rsp_tag_i,
+    input  bj_cell_row_t [  NUM_SIDES-1:0]                    rsp_row_i,
     // Staged rows read back by the side fetchers
-    input  logic         [  NUM_SIDES-1:0]           fetch_valid_i,
-    input  logic         [  NUM_SIDES-1:0][TagW-1:0] fetch_tag_i,
-    input  logic         [  NUM_SIDES-1:0]           fetch_done_i,
-    output logic         [  NUM_SIDES-1:0]           fetch_grant_o,
-    output bj_cell_row_t [  NUM_SIDES-1:0]           fetch_row_o,
+    input  logic         [  NUM_SIDES-1:0]                    fetch_valid_i,
+    input  logic         [  NUM_SIDES-1:0][         TagW-1:0] fetch_tag_i,
+    input  logic         [  NUM_SIDES-1:0]                    fetch_done_i,
+    output logic         [  NUM_SIDES-1:0]                    fetch_grant_o,
+    output bj_cell_row_t [  NUM_SIDES-1:0]                    fetch_row_o,
     // Front entry of every class
-    output logic         [NUM_CLASSES-1:0]           staged_o,
-    output logic         [NUM_CLASSES-1:0]           held_o,
-    output logic         [NUM_CLASSES-1:0]           front_o,
-    output bj_desc_t     [NUM_CLASSES-1:0]           front_desc_o,
+    output logic         [NUM_CLASSES-1:0]                    staged_o,
+    output logic         [NUM_CLASSES-1:0]                    held_o,
+    output logic         [NUM_CLASSES-1:0]                    front_o,
+    output bj_desc_t     [NUM_CLASSES-1:0]                    front_desc_o,
     output logic         [NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] front_staged_o,
-    output bj_cell_t     [NUM_CLASSES-1:0]           front_next1_o,
-    output bj_cell_t     [NUM_CLASSES-1:0]           front_next2_o
+    output bj_cell_t     [NUM_CLASSES-1:0]                    front_next1_o,
+    output bj_cell_t     [NUM_CLASSES-1:0]                    front_next2_o
 );
 
   localparam int Entries = 2;
@@ -282,16 +282,15 @@ module bj_tx_stage
     `BJ_ASSERT(StageCreditBound, inflight_q[s] <= CreditW'(WriteDepth))
     `BJ_ASSERT(StageWriteCount, wq_count[s] <= inflight_q[s])
     `BJ_ASSERT(StageStartStaged, start_i[s] |-> staged_o[start_class_i[s]])
-    `BJ_ASSERT(
-        StageFetchLocked,
-        fetch_grant_o[s] |-> start_i[s]
+    `BJ_ASSERT(StageFetchLocked,
+               fetch_grant_o[s] |-> start_i[s]
         || lock_q[fetch_tag_i[s][TagW-1:IdxW+1]][fetch_tag_i[s][IdxW]])
   end
 
   `BJ_ASSERT(StageWriteHeld, ram_we |-> valid_q[write_class][write_entry])
-  `BJ_ASSERT(StageFetchTagsApart,
-             fetch_valid_i[SIDE_EXP] && fetch_valid_i[SIDE_PRE]
-             |-> fetch_tag_i[SIDE_EXP][TagW-1:IdxW+1] != fetch_tag_i[SIDE_PRE][TagW-1:IdxW+1])
+  `BJ_ASSERT(
+      StageFetchTagsApart,
+      fetch_valid_i[SIDE_EXP] && fetch_valid_i[SIDE_PRE] |-> fetch_tag_i[SIDE_EXP][TagW-1:IdxW+1] != fetch_tag_i[SIDE_PRE][TagW-1:IdxW+1])
   `BJ_ASSERT(StageOneWriteFlow,
              !(req_fire[SIDE_EXP] && req_fire[SIDE_PRE] && pick[SIDE_EXP] == pick[SIDE_PRE]))
   `BJ_ASSERT(
