@@ -1,5 +1,5 @@
 // Transmit adapter of one port. The staging block pops up to two heads per
-// class and keeps their first two cells, and each side has its own reader,
+// class and keeps their first cells, and each side has its own reader,
 // fetcher and editor. A side is busy from the cycle its frame is selected
 // until the last beat is taken, but it opens for the next selection once only
 // that last beat is left in the output register. A side keeps the first beat
@@ -14,52 +14,51 @@ module bj_tx_adapter
 #(
     parameter int PORT = 0
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             init_done_i,
-    input  logic           [NUM_CLASSES-1:0] preempt_i,
-    input  logic           [  NUM_SIDES-1:0] first_block_i,
-    input  bj_speed_e                        speed_i,
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               init_done_i,
+    input  logic           [  NUM_CLASSES-1:0] preempt_i,
+    input  logic           [    NUM_SIDES-1:0] first_block_i,
+    input  bj_speed_e                          speed_i,
     // Cut-through claim, and the progress and stream of every express
     // receive context
-    input  bj_ct_claim_t                     ct_claim_i,
+    input  bj_ct_claim_t                       ct_claim_i,
     input  bj_ct_prog_t    [NUM_NET_PORTS-1:0] ct_prog_i,
     input  bj_ct_stream_t  [NUM_NET_PORTS-1:0] ct_stream_i,
-    output logic                             ct_claimed_o,
-    output logic                             ct_busy_o,
-    input  logic           [NUM_CLASSES-1:0] head_valid_i,
-    input  bj_desc_t       [NUM_CLASSES-1:0] head_desc_i,
-    output logic           [NUM_CLASSES-1:0] pop_o,
+    output logic                               ct_claimed_o,
+    output logic                               ct_busy_o,
+    input  logic           [  NUM_CLASSES-1:0] head_valid_i,
+    input  bj_desc_t       [  NUM_CLASSES-1:0] head_desc_i,
+    output logic           [  NUM_CLASSES-1:0] pop_o,
     // Selection
-    input  logic           [  NUM_SIDES-1:0] start_i,
-    input  bj_class_t      [  NUM_SIDES-1:0] start_class_i,
-    output logic           [NUM_CLASSES-1:0] staged_o,
-    output logic           [NUM_CLASSES-1:0] held_o,
-    output bj_desc_t       [NUM_CLASSES-1:0] front_desc_o,
-    output logic           [  NUM_SIDES-1:0] busy_o,
-    output bj_class_t      [  NUM_SIDES-1:0] busy_class_o,
-    output logic           [  NUM_SIDES-1:0] open_o,
-    output logic           [  NUM_SIDES-1:0] prev_o,
-    output bj_class_t      [  NUM_SIDES-1:0] prev_class_o,
-    output logic                             exp_pending_o,
-    output logic           [  NUM_SIDES-1:0] flight_o,
-    output bj_desc_t       [  NUM_SIDES-1:0] desc_o,
+    input  logic           [    NUM_SIDES-1:0] start_i,
+    input  bj_class_t      [    NUM_SIDES-1:0] start_class_i,
+    output logic           [  NUM_CLASSES-1:0] staged_o,
+    output logic           [  NUM_CLASSES-1:0] held_o,
+    output bj_desc_t       [  NUM_CLASSES-1:0] front_desc_o,
+    output logic           [    NUM_SIDES-1:0] busy_o,
+    output bj_class_t      [    NUM_SIDES-1:0] busy_class_o,
+    output logic           [    NUM_SIDES-1:0] open_o,
+    output logic           [    NUM_SIDES-1:0] prev_o,
+    output bj_class_t      [    NUM_SIDES-1:0] prev_class_o,
+    output logic                               exp_pending_o,
+    output logic           [    NUM_SIDES-1:0] flight_o,
+    output bj_desc_t       [    NUM_SIDES-1:0] desc_o,
     // Cell reads
-    output logic           [  NUM_SIDES-1:0] rd_valid_o,
-    input  logic           [  NUM_SIDES-1:0] rd_ready_i,
-    output bj_rd_req_t     [  NUM_SIDES-1:0] rd_req_o,
-    output logic           [  NUM_SIDES-1:0] rd_urgent_o,
-    input  logic           [  NUM_SIDES-1:0] rd_rsp_valid_i,
-    input  bj_cell_row_t   [  NUM_SIDES-1:0] rd_rsp_row_i,
+    output logic           [    NUM_SIDES-1:0] rd_valid_o,
+    input  logic           [    NUM_SIDES-1:0] rd_ready_i,
+    output bj_rd_req_t     [    NUM_SIDES-1:0] rd_req_o,
+    input  logic           [    NUM_SIDES-1:0] rd_rsp_valid_i,
+    input  bj_cell_row_t   [    NUM_SIDES-1:0] rd_rsp_row_i,
     // MAC service transmit
-    output logic           [  NUM_SIDES-1:0] tx_valid_o,
-    input  logic           [  NUM_SIDES-1:0] tx_ready_i,
-    output bj_beat_t       [  NUM_SIDES-1:0] tx_beat_o,
-    output bj_host_tx_sb_t [  NUM_SIDES-1:0] tx_host_o,
-    output logic           [  NUM_SIDES-1:0] tx_first_o
+    output logic           [    NUM_SIDES-1:0] tx_valid_o,
+    input  logic           [    NUM_SIDES-1:0] tx_ready_i,
+    output bj_beat_t       [    NUM_SIDES-1:0] tx_beat_o,
+    output bj_host_tx_sb_t [    NUM_SIDES-1:0] tx_host_o,
+    output logic           [    NUM_SIDES-1:0] tx_first_o
 );
 
-  localparam int TagW = CLASS_W + 2;
+  localparam int TagW = TX_STAGE_TAG_W;
 
   logic [NUM_SIDES-1:0] busy_q;
   logic [NUM_SIDES-1:0] flight_q;
@@ -71,6 +70,7 @@ module bj_tx_adapter
   bj_desc_t [NUM_SIDES-1:0] start_desc;
   logic [NUM_CLASSES-1:0] front;
   bj_desc_t [NUM_CLASSES-1:0] front_desc;
+  logic [NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] front_staged;
   bj_cell_t [NUM_CLASSES-1:0] next1;
   bj_cell_t [NUM_CLASSES-1:0] next2;
 
@@ -135,49 +135,44 @@ module bj_tx_adapter
   logic [NUM_SIDES-1:0] ed_head_err;
   logic [NUM_SIDES-1:0] ed_end_valid;
   logic [NUM_SIDES-1:0] fetch_ready;
-  logic [NUM_SIDES-1:0] side_urgent;
-  logic [NUM_SIDES-1:0] side_flag;
+  logic [NUM_SIDES-1:0] frame_rd_valid;
+  bj_speed_e stage_speed;
+  logic [NUM_SIDES-1:0][BANK_W-1:0] frame_rd_bank;
 
-  // Read streams: each side's own requests, and the second frame read of
-  // each side, which goes out on the other side's stream
-  logic [NUM_SIDES-1:0] own_valid;
-  logic [NUM_SIDES-1:0] own_ready;
-  bj_rd_req_t [NUM_SIDES-1:0] own_req;
-  logic [NUM_SIDES-1:0] own_rsp_valid;
-  logic [NUM_SIDES-1:0] second_valid;
-  logic [NUM_SIDES-1:0] second_ready;
-  bj_rd_req_t [NUM_SIDES-1:0] second_req;
-  logic [NUM_SIDES-1:0] second_rsp_valid;
-  bj_cell_row_t [NUM_SIDES-1:0] second_rsp_row;
+  // The host takes a 64-bit beat per cycle, a cell per 8 cycles, so the
+  // management port stages as deep as a 25 Gb/s port
+  assign stage_speed = PORT == MGMT_PORT ? SPEED_25G : speed_i;
 
   bj_tx_stage u_stage (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .init_done_i  (init_done_i),
-      .preempt_i    (preempt_i),
-      .head_valid_i (head_valid_i),
-      .head_desc_i  (head_desc_i),
-      .pop_o        (pop_o),
-      .start_i      (start_i),
-      .start_class_i(start_class_i),
-      .req_valid_o  (stage_req_valid),
-      .req_ready_i  (stage_req_ready),
-      .req_o        (stage_req),
-      .req_tag_o    (stage_req_tag),
-      .rsp_valid_i  (stage_rsp_valid),
-      .rsp_tag_i    (stage_rsp_tag),
-      .rsp_row_i    (stage_rsp_row),
-      .fetch_valid_i(fetch_valid),
-      .fetch_tag_i  (fetch_tag),
-      .fetch_done_i (fetch_done),
-      .fetch_grant_o(fetch_grant),
-      .fetch_row_o  (fetch_row),
-      .staged_o     (staged_o),
-      .held_o       (held_o),
-      .front_o      (front),
-      .front_desc_o (front_desc),
-      .front_next1_o(next1),
-      .front_next2_o(next2)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_done_i   (init_done_i),
+      .speed_i       (stage_speed),
+      .preempt_i     (preempt_i),
+      .head_valid_i  (head_valid_i),
+      .head_desc_i   (head_desc_i),
+      .pop_o         (pop_o),
+      .start_i       (start_i),
+      .start_class_i (start_class_i),
+      .req_valid_o   (stage_req_valid),
+      .req_ready_i   (stage_req_ready),
+      .req_o         (stage_req),
+      .req_tag_o     (stage_req_tag),
+      .rsp_valid_i   (stage_rsp_valid),
+      .rsp_tag_i     (stage_rsp_tag),
+      .rsp_row_i     (stage_rsp_row),
+      .fetch_valid_i (fetch_valid),
+      .fetch_tag_i   (fetch_tag),
+      .fetch_done_i  (fetch_done),
+      .fetch_grant_o (fetch_grant),
+      .fetch_row_o   (fetch_row),
+      .staged_o      (staged_o),
+      .held_o        (held_o),
+      .front_o       (front),
+      .front_desc_o  (front_desc),
+      .front_staged_o(front_staged),
+      .front_next1_o (next1),
+      .front_next2_o (next2)
   );
 
   for (genvar s = 0; s < NUM_SIDES; s++) begin : g_side
@@ -191,6 +186,7 @@ module bj_tx_adapter
         .rst_ni           (rst_ni),
         .start_i          (plain_start[s]),
         .start_desc_i     (start_desc[s]),
+        .start_first_i    (front_staged[start_class_i[s]]),
         .start_next1_i    (next1[start_class_i[s]]),
         .start_next2_i    (next2[start_class_i[s]]),
         .stage_valid_i    (stage_req_valid[s]),
@@ -203,73 +199,72 @@ module bj_tx_adapter
         .rd_valid_o       (side_rd_valid[s]),
         .rd_ready_i       (side_rd_ready[s]),
         .rd_req_o         (side_rd_req[s]),
-        .rd_urgent_o      (side_urgent[s]),
         .rd_rsp_valid_i   (side_rsp_valid[s]),
         .rd_rsp_row_i     (rd_rsp_row_i[s]),
-        .rd2_valid_o      (second_valid[s]),
-        .rd2_ready_i      (second_ready[s]),
-        .rd2_req_o        (second_req[s]),
-        .rd2_rsp_valid_i  (second_rsp_valid[s]),
-        .rd2_rsp_row_i    (second_rsp_row[s]),
+        .yield_valid_i    (s == SIDE_EXP && frame_rd_valid[SIDE_PRE]),
+        .yield_bank_i     (frame_rd_bank[SIDE_PRE]),
+        .frame_valid_o    (frame_rd_valid[s]),
+        .frame_bank_o     (frame_rd_bank[s]),
         .cell_valid_o     (cell_valid[s]),
         .cell_ready_i     (cell_ready[s]),
         .cell_row_o       (cell_row[s])
     );
 
     bj_tx_fetch u_fetch (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .start_i      (plain_start[s]),
-        .start_class_i(start_class_i[s]),
-        .start_entry_i(front[start_class_i[s]]),
-        .start_cells_i(start_desc[s].cells),
-        .stage_valid_o(fetch_valid[s]),
-        .stage_tag_o  (fetch_tag[s]),
-        .stage_done_o (fetch_done[s]),
-        .stage_grant_i(fetch_grant[s]),
-        .stage_row_i  (fetch_row[s]),
-        .cell_valid_i (cell_valid[s]),
-        .cell_ready_o (cell_ready[s]),
-        .cell_row_i   (cell_row[s]),
-        .beat_valid_o (beat_valid[s]),
-        .beat_ready_i (fetch_ready[s]),
-        .beat_o       (beat[s]),
-        .beat_first_o (beat_first[s]),
-        .need_peek_i  (need_peek[s]),
-        .beat_peek_o  (beat_peek[s]),
-        .head_ts_o    (head_ts[s]),
-        .head_err_o   (head_err[s])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .start_i       (plain_start[s]),
+        .start_class_i (start_class_i[s]),
+        .start_entry_i (front[start_class_i[s]]),
+        .start_cells_i (start_desc[s].cells),
+        .start_staged_i(front_staged[start_class_i[s]]),
+        .stage_valid_o (fetch_valid[s]),
+        .stage_tag_o   (fetch_tag[s]),
+        .stage_done_o  (fetch_done[s]),
+        .stage_grant_i (fetch_grant[s]),
+        .stage_row_i   (fetch_row[s]),
+        .cell_valid_i  (cell_valid[s]),
+        .cell_ready_o  (cell_ready[s]),
+        .cell_row_i    (cell_row[s]),
+        .beat_valid_o  (beat_valid[s]),
+        .beat_ready_i  (fetch_ready[s]),
+        .beat_o        (beat[s]),
+        .beat_first_o  (beat_first[s]),
+        .need_peek_i   (need_peek[s]),
+        .beat_peek_o   (beat_peek[s]),
+        .head_ts_o     (head_ts[s]),
+        .head_err_o    (head_err[s])
     );
 
     bj_tx_editor u_editor (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .start_i      (start_i[s]),
-        .start_edit_i (start_desc[s].edit),
-        .start_len_i  (start_desc[s].len),
-        .start_vid_i  (start_desc[s].vid),
-        .start_pcp_i  (start_desc[s].pcp),
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .start_i       (start_i[s]),
+        .start_edit_i  (start_desc[s].edit),
+        .start_len_i   (start_desc[s].len),
+        .start_vid_i   (start_desc[s].vid),
+        .start_pcp_i   (start_desc[s].pcp),
         .start_yellow_i(start_desc[s].yellow),
-        .start_ct_i   (cut_start[s]),
-        .head_err_i   (ed_head_err[s]),
-        .end_valid_i  (ed_end_valid[s]),
-        .end_len_i    (ct_end_len),
-        .block_first_i(1'b0),
-        .beat_valid_i (ed_beat_valid[s]),
-        .beat_ready_o (beat_ready[s]),
-        .beat_i       (ed_beat[s]),
-        .beat_first_i (ed_beat_first[s]),
-        .beat_peek_i  (ed_beat_peek[s]),
-        .need_peek_o  (need_peek[s]),
-        .tx_valid_o   (ed_valid[s]),
-        .tx_ready_i   (ed_ready[s]),
-        .tx_beat_o    (tx_beat_o[s]),
-        .frame_o      (ed_frame[s]),
-        .done_o       (done[s]),
-        .end_o        (frame_end[s]),
-        .tail_o       (tail[s]),
-        .prev_o       (prev[s]),
-        .first_o      (first_out[s])
+        .start_ct_i    (cut_start[s]),
+        .head_err_i    (ed_head_err[s]),
+        .end_valid_i   (ed_end_valid[s]),
+        .end_len_i     (ct_end_len),
+        .block_first_i (1'b0),
+        .beat_valid_i  (ed_beat_valid[s]),
+        .beat_ready_o  (beat_ready[s]),
+        .beat_i        (ed_beat[s]),
+        .beat_first_i  (ed_beat_first[s]),
+        .beat_peek_i   (ed_beat_peek[s]),
+        .need_peek_o   (need_peek[s]),
+        .tx_valid_o    (ed_valid[s]),
+        .tx_ready_i    (ed_ready[s]),
+        .tx_beat_o     (tx_beat_o[s]),
+        .frame_o       (ed_frame[s]),
+        .done_o        (done[s]),
+        .end_o         (frame_end[s]),
+        .tail_o        (tail[s]),
+        .prev_o        (prev[s]),
+        .first_o       (first_out[s])
     );
 
     // Host sideband, taken with the first beat because the next frame can
@@ -332,45 +327,8 @@ module bj_tx_adapter
     `BJ_ASSERT(AdapterNoFirstUnderBlock, tx_first_o[s] |-> !first_block_i[s])
   end
 
-  // A side is urgent only while its frame is in flight. A side can still be
-  // reading after its last beat (a pop shortens the frame), and those reads
-  // are no longer urgent. The preemptable side keeps its flag while an
-  // express frame starts, because the MAC goes on taking its beats until it
-  // preempts the frame, so both sides of a port can be urgent for a while.
-  assign side_flag = side_urgent & flight_q;
-
   // The editor's first flag counts a beat the adapter still blocks
-  assign unused_frame = ^ed_frame;
-
-  // Each stream carries its own side's requests and, when it has nothing of
-  // its own or only a read that is not urgent, the other side's second frame
-  // read. A request that loses the stream in this way has not been granted,
-  // and the arbiter keeps no state for it.
-  for (genvar l = 0; l < NUM_SIDES; l++) begin : g_lane
-    localparam int Other = NUM_SIDES - 1 - l;
-    logic lend;
-    logic [RD_LAT-1:0] lent_q;
-
-    assign lend = second_valid[Other]
-        && (!own_valid[l] || side_flag[Other] && !side_flag[l]);
-    assign rd_valid_o[l] = own_valid[l] || second_valid[Other];
-    assign rd_req_o[l] = lend ? second_req[Other] : own_req[l];
-    assign rd_urgent_o[l] = lend ? side_flag[Other] : side_flag[l];
-    assign own_ready[l] = rd_ready_i[l] && !lend;
-    assign second_ready[Other] = rd_ready_i[l] && lend;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        lent_q <= '0;
-      end else begin
-        lent_q <= {lent_q[RD_LAT-2:0], lend && rd_ready_i[l]};
-      end
-    end
-
-    assign own_rsp_valid[l] = rd_rsp_valid_i[l] && !lent_q[RD_LAT-1];
-    assign second_rsp_valid[Other] = rd_rsp_valid_i[l] && lent_q[RD_LAT-1];
-    assign second_rsp_row[Other] = rd_rsp_row_i[l];
-  end
+  assign unused_frame  = ^ed_frame;
 
   // Cut-through reader on the express side of a network port
   assign ct_beat_ready = beat_ready[SIDE_EXP] && ct_sel[SIDE_EXP] && !start_i[SIDE_EXP];
@@ -378,10 +336,10 @@ module bj_tx_adapter
   if (PORT == MGMT_PORT) begin : g_no_ct
     logic unused_ct;
     assign unused_ct = ^{ct_claim_i, ct_prog_i, ct_stream_i, speed_i, ct_beat_ready};
-    assign own_valid = side_rd_valid;
-    assign side_rd_ready = own_ready;
-    assign own_req = side_rd_req;
-    assign side_rsp_valid = own_rsp_valid;
+    assign rd_valid_o = side_rd_valid;
+    assign side_rd_ready = rd_ready_i;
+    assign rd_req_o = side_rd_req;
+    assign side_rsp_valid = rd_rsp_valid_i;
     assign ct_beat_valid = 1'b0;
     assign ct_beat = '0;
     assign ct_beat_first = 1'b0;
@@ -436,16 +394,16 @@ module bj_tx_adapter
         .ct_ready_o      (ct_rd_ready),
         .ct_req_i        (ct_rd_req),
         .ct_rsp_valid_o  (ct_rsp_valid),
-        .rd_valid_o      (own_valid[SIDE_EXP]),
-        .rd_ready_i      (own_ready[SIDE_EXP]),
-        .rd_req_o        (own_req[SIDE_EXP]),
-        .rd_rsp_valid_i  (own_rsp_valid[SIDE_EXP])
+        .rd_valid_o      (rd_valid_o[SIDE_EXP]),
+        .rd_ready_i      (rd_ready_i[SIDE_EXP]),
+        .rd_req_o        (rd_req_o[SIDE_EXP]),
+        .rd_rsp_valid_i  (rd_rsp_valid_i[SIDE_EXP])
     );
 
-    assign own_valid[SIDE_PRE] = side_rd_valid[SIDE_PRE];
-    assign side_rd_ready[SIDE_PRE] = own_ready[SIDE_PRE];
-    assign own_req[SIDE_PRE] = side_rd_req[SIDE_PRE];
-    assign side_rsp_valid[SIDE_PRE] = own_rsp_valid[SIDE_PRE];
+    assign rd_valid_o[SIDE_PRE] = side_rd_valid[SIDE_PRE];
+    assign side_rd_ready[SIDE_PRE] = rd_ready_i[SIDE_PRE];
+    assign rd_req_o[SIDE_PRE] = side_rd_req[SIDE_PRE];
+    assign side_rsp_valid[SIDE_PRE] = rd_rsp_valid_i[SIDE_PRE];
   end
 
   // Side state
