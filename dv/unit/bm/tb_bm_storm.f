@@ -1,4 +1,3 @@
 -f rtl/common/bj_common.f
 -f rtl/bm/bj_bm.f
-dv/unit/bm/tb_buffer_manager.sv
 dv/unit/bm/tb_bm_storm.sv
