@@ -7,8 +7,10 @@ module tb_buffer_manager #(
 );
   import bj_pkg::*;
 
-  localparam int ReadWaitMax = 35;
-  localparam int WriteWaitMax = 49;
+  // An express access waits at most one turn of the wheel for its lane's
+  // visit. A preemptable one has no such bound, because its express side
+  // goes first, so the wheel check below covers it visit by visit.
+  localparam int ExpWaitMax = WHEEL_LEN - 1;
   localparam int CellWaitMax = 27;
   localparam int FillMargin = 64;
   localparam longint CycleLimit = 3_000_000;
@@ -45,7 +47,6 @@ module tb_buffer_manager #(
   logic [NUM_STREAMS-1:0] rd_valid;
   logic [NUM_STREAMS-1:0] rd_ready_o;
   bj_rd_req_t [NUM_STREAMS-1:0] rd_req;
-  logic [NUM_STREAMS-1:0] rd_urgent;
   logic [NUM_STREAMS-1:0] rd_rsp_valid_o;
   bj_cell_row_t [NUM_STREAMS-1:0] rd_rsp_row_o;
   logic disc_valid;
@@ -71,7 +72,6 @@ module tb_buffer_manager #(
       .rd_valid_i    (rd_valid),
       .rd_ready_o    (rd_ready_o),
       .rd_req_i      (rd_req),
-      .rd_urgent_i   (rd_urgent),
       .rd_rsp_valid_o(rd_rsp_valid_o),
       .rd_rsp_row_o  (rd_rsp_row_o),
       .disc_valid_i  (disc_valid),
@@ -137,6 +137,7 @@ module tb_buffer_manager #(
   int fanout_max;
   int len_max;
   int short_pct;
+  int unused_pct;
   int stream_mask_exp;
   int stream_mask_pre;
 
@@ -151,8 +152,13 @@ module tb_buffer_manager #(
   longint n_adm_drops;
   longint n_back_to_back;
   longint n_pops;
+  longint n_unused;
   int max_read_wait[NUM_SIDES];
   int max_write_wait;
+
+  function automatic int wait_max(int s);
+    return s % 2 == SIDE_EXP ? ExpWaitMax : CycleLimit;
+  endfunction
 
   function automatic int reserve_of(int s);
     return s % 2 == SIDE_EXP ? int'(cfg.reserve_exp) : int'(cfg.reserve_pre);
@@ -244,7 +250,6 @@ module tb_buffer_manager #(
     disc_q.delete();
     wr_valid = '0;
     rd_valid = '0;
-    rd_urgent = '0;
     disc_valid = 1'b0;
     alloc_ready = '0;
     wr_req = '0;
@@ -286,7 +291,6 @@ module tb_buffer_manager #(
     logic [NUM_STREAMS-1:0] wr_valid_n = wr_valid;
     logic [NUM_STREAMS-1:0] rd_valid_n = rd_valid;
     logic [NUM_STREAMS-1:0] alloc_ready_n;
-    logic [NUM_STREAMS-1:0] rd_urgent_n = '0;
     bj_wr_req_t [NUM_STREAMS-1:0] wr_req_n = wr_req;
     bj_rd_req_t [NUM_STREAMS-1:0] rd_req_n = rd_req;
     logic disc_valid_n = disc_valid;
@@ -323,10 +327,21 @@ module tb_buffer_manager #(
 
     // Writes
     for (int s = 0; s < NUM_STREAMS; s++) begin
-      if (wr_valid[s] && wr_ready_o[s]) begin
+      if (wr_valid[s] && wr_ready_o[s] && wr_req[s].unused) begin
+        // An unused cell goes straight back to the free cells, uncharged
+        int c = int'(wr_req[s].addr);
+        if (wwait[s] > wait_max(s)) fail($sformatf("stream %0d: write waited %0d", s, wwait[s]));
+        wwait[s] = 0;
+        if (held[s].size() == 0 || held[s][0] != c || owner[c] != s)
+          fail("unused write of a cell not held");
+        void'(held[s].pop_front());
+        owner[c] = OwnerFree;
+        wr_valid_n[s] = 1'b0;
+        n_unused++;
+      end else if (wr_valid[s] && wr_ready_o[s]) begin
         int c = int'(wr_req[s].addr);
         bm_frame f = wframe[s];
-        if (wwait[s] > WriteWaitMax) fail($sformatf("stream %0d: write waited %0d", s, wwait[s]));
+        if (wwait[s] > wait_max(s)) fail($sformatf("stream %0d: write waited %0d", s, wwait[s]));
         if (wwait[s] > max_write_wait) max_write_wait = wwait[s];
         wwait[s] = 0;
         if (held[s].size() == 0 || held[s][0] != c || owner[c] != s)
@@ -352,7 +367,7 @@ module tb_buffer_manager #(
       if (rd_valid[s] && rd_ready_o[s]) begin
         bm_frame f = rjobs[s][0];
         int c = int'(rd_req[s].addr);
-        if (rwait[s] > ReadWaitMax) fail($sformatf("stream %0d: read waited %0d", s, rwait[s]));
+        if (rwait[s] > wait_max(s)) fail($sformatf("stream %0d: read waited %0d", s, rwait[s]));
         if (rwait[s] > max_read_wait[s%2]) max_read_wait[s%2] = rwait[s];
         rwait[s] = 0;
         if (owner[c] != OwnerFrame || reads_left[c] <= 0) fail("read of a cell not in a frame");
@@ -395,9 +410,17 @@ module tb_buffer_manager #(
       if (used[s] + held[s].size() >= reserve_of(s)) over_reserve_cycle[s] = cycle;
     end
 
-    // Writers
+    // Writers; an idle context sometimes gives a held cell back unused
     for (int s = 0; s < NUM_STREAMS; s++) begin
       bit allowed = s % 2 == SIDE_EXP ? stream_mask_exp[s/2] : stream_mask_pre[s/2];
+      if (!wbusy[s] && !wr_valid_n[s] && writers_on && allowed && held[s].size() != 0 &&
+          $urandom_range(0, 99) < unused_pct) begin
+        wr_valid_n[s] = 1'b1;
+        wr_req_n[s] = '0;
+        wr_req_n[s].unused = 1'b1;
+        wr_req_n[s].addr = bj_cell_t'(held[s][0]);
+        wr_req_n[s].aclass = bj_class_t'($urandom_range(0, NUM_CLASSES - 1));
+      end
       if (!wbusy[s] && !wr_valid_n[s] && writers_on && allowed && held[s].size() != 0 &&
           $urandom_range(
               0, 99
@@ -435,6 +458,7 @@ module tb_buffer_manager #(
             n_checks++;
           end
           wr_valid_n[s] = 1'b1;
+          wr_req_n[s].unused = 1'b0;
           wr_req_n[s].addr = bj_cell_t'(held[s][0]);
           wr_req_n[s].aclass = bj_class_t'(wframe[s].aclass);
           wr_req_n[s].row = random_row(idx, wlen[s], wframe[s], s);
@@ -475,14 +499,76 @@ module tb_buffer_manager #(
     wr_req <= wr_req_n;
     rd_valid <= rd_valid_n;
     rd_req <= rd_req_n;
-    rd_urgent <= rd_urgent_n;
     disc_valid <= disc_valid_n;
     disc_req <= disc_req_n;
     alloc_ready <= alloc_ready_n;
   endtask
 
+  // Wheel model: bank b belongs to lane (t - WHEEL_OFFSET[b]) mod WHEEL_LEN
+  // in cycle t after reset. At the owner's visit the owner's access must win,
+  // express side first, and a visit the owner leaves unused must go to some
+  // access waiting at the bank.
+  int wheel_time;
+  longint n_spare;
+
+  task automatic wheel_check();
+    logic [NUM_BANKS-1:0] any_gnt;
+    logic [NUM_BANKS-1:0] any_req;
+    if (int'(u_dut.u_wheel.pos_q) != wheel_time) fail("wheel position wrong");
+    any_gnt = '0;
+    any_req = '0;
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      if (wr_valid[s]) any_req[wr_req[s].addr[BANK_W-1:0]] = 1'b1;
+      if (rd_valid[s]) any_req[rd_req[s].addr[BANK_W-1:0]] = 1'b1;
+      if (wr_valid[s] && wr_ready_o[s]) any_gnt[wr_req[s].addr[BANK_W-1:0]] = 1'b1;
+      if (rd_valid[s] && rd_ready_o[s]) any_gnt[rd_req[s].addr[BANK_W-1:0]] = 1'b1;
+    end
+    for (int l = 0; l < NUM_DISC_LANES; l++) begin
+      if (u_dut.disc_op_valid[l]) any_req[u_dut.disc_op_cell[l][BANK_W-1:0]] = 1'b1;
+      if (u_dut.disc_op_valid[l] && u_dut.disc_op_gnt[l]) begin
+        any_gnt[u_dut.disc_op_cell[l][BANK_W-1:0]] = 1'b1;
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      int lane = (wheel_time + WHEEL_LEN - int'(WHEEL_OFFSET[b])) % WHEEL_LEN;
+      int owner = -1;
+      bit owner_gnt = 1'b0;
+      if (lane < NUM_PORTS) begin
+        for (int side = 0; side < NUM_SIDES && owner < 0; side++) begin
+          int s = NUM_SIDES * lane + side;
+          if (wr_valid[s] && int'(wr_req[s].addr[BANK_W-1:0]) == b) begin
+            owner = s;
+            owner_gnt = wr_ready_o[s];
+          end
+        end
+      end else if (lane < 2 * NUM_PORTS) begin
+        for (int side = 0; side < NUM_SIDES && owner < 0; side++) begin
+          int s = NUM_SIDES * (lane - NUM_PORTS) + side;
+          if (rd_valid[s] && int'(rd_req[s].addr[BANK_W-1:0]) == b) begin
+            owner = s;
+            owner_gnt = rd_ready_o[s];
+          end
+        end
+      end else begin
+        int d = lane - 2 * NUM_PORTS;
+        if (u_dut.disc_op_valid[d] && int'(u_dut.disc_op_cell[d][BANK_W-1:0]) == b) begin
+          owner = d;
+          owner_gnt = u_dut.disc_op_gnt[d];
+        end
+      end
+      if (owner >= 0 && !owner_gnt) fail($sformatf("bank %0d: lane %0d lost its visit", b, lane));
+      if (owner < 0 && any_req[b] && !any_gnt[b]) fail($sformatf("bank %0d: spare visit unused", b));
+      if (owner < 0 && any_gnt[b]) n_spare++;
+      n_checks++;
+    end
+    wheel_time = (wheel_time + 1) % WHEEL_LEN;
+  endtask
+
   always @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (!rst_ni) begin
+      wheel_time = 0;
+    end else begin
+      wheel_check();
       if (align_on) align_step();
       else step();
     end
@@ -690,7 +776,6 @@ module tb_buffer_manager #(
   localparam int OfferLead = 4;
   localparam int WireGap = 20;
   localparam int PoolCap = 4;
-  localparam int UrgentLead = 2;
 
   typedef enum int {
     BUF_IDLE,
@@ -775,7 +860,7 @@ module tb_buffer_manager #(
   int worst_read_wait[NUM_SIDES];
   int worst_write_wait;
   int worst_disc_wait;
-  int disc_wait[3];
+  int disc_wait[NUM_DISC_LANES];
   real worst_slack;
   int worst_fifo[2];
   longint a_frames;
@@ -855,7 +940,7 @@ module tb_buffer_manager #(
       park_valid[s] = 1'b0;
       job_base[s] = 0;
     end
-    for (int l = 0; l < 3; l++) disc_wait[l] = 0;
+    for (int l = 0; l < NUM_DISC_LANES; l++) disc_wait[l] = 0;
     seq_len.delete();
     seq_side.delete();
     for (int p = 0; p < NUM_PORTS; p++) seq_pos[p] = 0;
@@ -1055,6 +1140,7 @@ module tb_buffer_manager #(
           int c = cq[s].pop_front();
           int cell_oct = frame_end ? aoctets[s] - idx * CELL_OCTETS : CELL_OCTETS;
           afrm[s].cells.push_back(c);
+          abuf_req[s][b].unused = 1'b0;
           abuf_req[s][b].addr = bj_cell_t'(c);
           abuf_req[s][b].aclass = bj_class_t'(afrm[s].aclass);
           abuf_req[s][b].row = align_row(s, idx, cell_oct, frame_end);
@@ -1086,18 +1172,6 @@ module tb_buffer_manager #(
 
   function automatic int cells_of(bm_frame f);
     return f.cells.size();
-  endfunction
-
-  // A side flags its read urgent while its frame has reads to go and fewer
-  // than UrgentLead rows in its FIFO or on their way back. The preemptable
-  // side of a port is not urgent while the express side sends.
-  function automatic bit side_urgent(int r);
-    int flying = 0;
-    if (cur[r] == null) return 1'b0;
-    if (r % 2 != SIDE_EXP && cur[r-1] != null) return 1'b0;
-    foreach (aflight[r][i]) if (!aflight[r][i].stage) flying++;
-    if (arrived[r].size() + flying >= cells_of(cur[r]) - 2) return 1'b0;
-    return fifo_rows[r] + flying < UrgentLead;
   endfunction
 
   // One transmit side: staging reads, then frame reads two ahead at line rate
@@ -1240,7 +1314,7 @@ module tb_buffer_manager #(
       if (wr_valid[s] && wr_ready_o[s]) begin
         int c = int'(wr_req[s].addr);
         int b = awrite[s];
-        if (wwait[s] > WriteWaitMax) fail($sformatf("stream %0d: write waited %0d", s, wwait[s]));
+        if (wwait[s] > wait_max(s)) fail($sformatf("stream %0d: write waited %0d", s, wwait[s]));
         if (wwait[s] > worst_write_wait) worst_write_wait = wwait[s];
         wwait[s] = 0;
         if (owner[c] != OwnerPool) fail("write of a cell not popped");
@@ -1263,7 +1337,7 @@ module tb_buffer_manager #(
         bm_frame f = areq[r].stage ? ajobs[r][areq[r].job-job_base[r]] : cur[r];
         aflight_t fl = areq[r];
         if (r == debug_stream) $display("%0d: side %0d granted cell %0d idx %0d stage %0d after %0d, start %0.1f", cycle, r, c, fl.idx, fl.stage, rwait[r], cur_start[r]);
-        if (rwait[r] > ReadWaitMax) fail($sformatf("stream %0d: read waited %0d", r, rwait[r]));
+        if (rwait[r] > wait_max(r)) fail($sformatf("stream %0d: read waited %0d", r, rwait[r]));
         if (rwait[r] > worst_read_wait[r%2]) worst_read_wait[r%2] = rwait[r];
         rwait[r] = 0;
         if (owner[c] != OwnerFrame || reads_left[c] <= 0) fail("read of a cell not in a frame");
@@ -1301,10 +1375,10 @@ module tb_buffer_manager #(
       n_discards++;
       disc_valid_n = 1'b0;
     end
-    for (int l = 0; l < 3; l++) begin
+    for (int l = 0; l < NUM_DISC_LANES; l++) begin
       if (u_dut.disc_op_valid[l] && !u_dut.disc_op_gnt[l]) begin
         disc_wait[l]++;
-        if (disc_wait[l] > WriteWaitMax) fail($sformatf("discard lane %0d waited %0d", l, disc_wait[l]));
+        if (disc_wait[l] > ExpWaitMax) fail($sformatf("discard lane %0d waited %0d", l, disc_wait[l]));
         if (disc_wait[l] > worst_disc_wait) worst_disc_wait = disc_wait[l];
       end else begin
         disc_wait[l] = 0;
@@ -1316,7 +1390,6 @@ module tb_buffer_manager #(
     logic [NUM_STREAMS-1:0] wr_valid_n = wr_valid;
     logic [NUM_STREAMS-1:0] rd_valid_n = rd_valid;
     logic [NUM_STREAMS-1:0] alloc_ready_n;
-    logic [NUM_STREAMS-1:0] rd_urgent_n;
     bj_wr_req_t [NUM_STREAMS-1:0] wr_req_n = wr_req;
     bj_rd_req_t [NUM_STREAMS-1:0] rd_req_n = rd_req;
     logic disc_valid_n = disc_valid;
@@ -1331,8 +1404,6 @@ module tb_buffer_manager #(
       context_step(s, wr_valid_n, wr_req_n);
     end
     for (int r = 0; r < NUM_STREAMS; r++) side_step(r, rd_valid_n, rd_req_n);
-    // The one-bank run checks the bounds of reads that are not urgent
-    for (int r = 0; r < NUM_STREAMS; r++) rd_urgent_n[r] = !one_bank && side_urgent(r);
 
     if (!disc_valid_n && disc_q.size() != 0) begin
       bm_frame f = disc_q[0];
@@ -1349,7 +1420,6 @@ module tb_buffer_manager #(
     wr_req <= wr_req_n;
     rd_valid <= rd_valid_n;
     rd_req <= rd_req_n;
-    rd_urgent <= rd_urgent_n;
     disc_valid <= disc_valid_n;
     disc_req <= disc_req_n;
     alloc_ready <= alloc_ready_n;
@@ -1476,6 +1546,9 @@ module tb_buffer_manager #(
     a_sent = 0;
     a_late = 0;
     late_total = 0;
+    n_spare = 0;
+    n_unused = 0;
+    unused_pct = 0;
     stream_mask_exp = '1;
     stream_mask_pre = '1;
     set_traffic(20, 3, 3, 30, 1, 9, MAX_FRAME_CELLS, 50);
@@ -1493,12 +1566,15 @@ module tb_buffer_manager #(
       $finish;
     end
 
-    // Random traffic: every stream writes, reads and discards
+    // Random traffic: every stream writes, reads, discards and gives cells back
     set_traffic(5, 12, 1, 30, 1, 4, MAX_FRAME_CELLS, 50);
+    unused_pct = 4;
     writers_on = 1'b1;
     run(20_000);
     drain();
     check_empty("random traffic");
+    unused_pct = 0;
+    if (n_unused == 0) fail("no unused cell written");
 
     // Broadcast: nine readers take every cell back to back
     set_traffic(10, 0, 0, 10, 9, 9, 16, 30);
@@ -1655,11 +1731,13 @@ module tb_buffer_manager #(
     aligned_starts();
     if (late_total != 0) $display("%s: %0d late transmit cells", NAME, late_total);
 
-    $display("%s: %0d frames, %0d reads, %0d discards, %0d truncated", NAME, n_frames,
-             n_reads, n_discards, n_trunc);
+    $display("%s: %0d frames, %0d reads, %0d discards, %0d truncated, %0d unused cells", NAME,
+             n_frames, n_reads, n_discards, n_trunc, n_unused);
     $display("%s: %0d admission drops, %0d back-to-back reads, waits %0d/%0d/%0d", NAME,
              n_adm_drops, n_back_to_back, max_read_wait[0], max_read_wait[1], max_write_wait);
-    $display("%s: longest wait for a pre-allocated cell %0d", NAME, worst_cell_wait);
+    $display("%s: longest wait for a pre-allocated cell %0d, %0d spare visits", NAME,
+             worst_cell_wait, n_spare);
+    if (n_spare == 0) fail("no spare visit");
     $display("PASS %s: %0d checks", NAME, n_checks);
     $finish;
   end
