@@ -528,6 +528,7 @@ module tb_bm_storm;
           int c = cq[s].pop_front();
           int cell_oct = frame_end ? aoctets[s] - idx * CELL_OCTETS : CELL_OCTETS;
           afrm[s].cells.push_back(c);
+          abuf_req[s][b].unused = 1'b0;
           abuf_req[s][b].addr = bj_cell_t'(c);
           abuf_req[s][b].aclass = bj_class_t'(afrm[s].aclass);
           abuf_req[s][b].row = align_row(s, idx, cell_oct, frame_end);
