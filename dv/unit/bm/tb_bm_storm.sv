@@ -187,6 +187,7 @@ module tb_bm_storm;
   } aflight_t;
 
   bit align_on;
+  int rx_cells;
   int debug_stream = -1;
   bit wire_on;
   int bcast_pct;
@@ -536,7 +537,7 @@ module tb_bm_storm;
           abuf_frame[s][b] = afrm[s];
           abuf[s][b] = frame_end ? BUF_CHECK : BUF_WRITE;
           abuf_delay[s][b] = frame_end ? 1 : 0;
-          afill[s] = (b + 1) % RxCells;
+          afill[s] = (b + 1) % rx_cells;
           abeats[s] = 0;
           if (frame_end) afrm[s] = null;
         end
@@ -708,7 +709,7 @@ module tb_bm_storm;
         rows[c] = wr_req[s].row;
         charge(s, int'(wr_req[s].aclass));
         abuf[s][b] = BUF_IDLE;
-        awrite[s] = (b + 1) % RxCells;
+        awrite[s] = (b + 1) % rx_cells;
         wr_valid_n[s] = 1'b0;
         if (abuf_last[s][b]) dispose_align(abuf_frame[s][b]);
       end else if (wr_valid[s]) begin
@@ -943,8 +944,13 @@ module tb_bm_storm;
     if (int'(free_cells_o) != NUM_CELLS) fail($sformatf("after reset: free_cells %0d", free_cells_o));
     check_counters("after reset");
 
-    // Four storm sets, each with new size and side sequences
-    for (int k = 0; k < 4; k++) storms();
+    // Four storm sets, each with new size and side sequences, the first two
+    // with contexts that hold only two cells, the hardest case for the MAC FIFO
+    for (int k = 0; k < 4; k++) begin
+      rx_cells = k < 2 ? 2 : RxCells;
+      storms();
+    end
+    rx_cells = RxCells;
     aligned_starts();
     $display("FIGURE tb_bm_storm waits express write %0d read %0d, preemptable write %0d read %0d cycles",
              worst_all[0], worst_all[1], worst_all[2], worst_all[3]);
