@@ -14,7 +14,12 @@ module tb_bm_wheel;
   localparam int StageCells = 2;
   localparam int FillMargin = 64;
   localparam int NumIds = 2 * NUM_STREAMS;
-  localparam int SpareRepeatMax = 2;
+  // Spare visits go round-robin over the waiting accesses, so while one
+  // requester waits at a bank every other one gets at most one spare visit
+  // there, and the waiting one loses at most one to each other requester
+  // and discard lane
+  localparam int SpareRepeatMax = 1;
+  localparam int SpareLostMax = NumIds - 1 + NUM_DISC_LANES;
   localparam real FastCellTime = 64.0 * 8.0 / 25.0e9 * 320.0e6;
 
   // A testbench class inside the testbench module needs no file of its own
@@ -334,6 +339,9 @@ module tb_bm_wheel;
             if (spare_lost[x] > worst_spare_lost) worst_spare_lost = spare_lost[x];
             if (spare_seen[x][y] > SpareRepeatMax) begin
               fail($sformatf("bank %0d: requester %0d passed over by %0d %0d times", b, x, y, spare_seen[x][y]));
+            end
+            if (spare_lost[x] > SpareLostMax) begin
+              fail($sformatf("bank %0d: requester %0d passed over in %0d spare visits", b, x, spare_lost[x]));
             end
             n_fair_checks++;
           end
@@ -1094,8 +1102,8 @@ module tb_bm_wheel;
     $display("FIGURE tb_bm_wheel express wait write %0d read %0d cycles (bound %0d)", worst_exp_wait[0],
              worst_exp_wait[1], WHEEL_LEN - 1);
     $display("FIGURE tb_bm_wheel preemptable wait write %0d read %0d cycles", worst_pre_wait[0], worst_pre_wait[1]);
-    $display("FIGURE tb_bm_wheel spare visits: %0d granted, most to one requester while another waited %0d (bound %0d), most lost by one waiting requester %0d",
-             n_spare_grants, worst_spare_repeat, SpareRepeatMax, worst_spare_lost);
+    $display("FIGURE tb_bm_wheel spare visits: %0d granted, most to one requester while another waited %0d (bound %0d), most lost by one waiting requester %0d (bound %0d)",
+             n_spare_grants, worst_spare_repeat, SpareRepeatMax, worst_spare_lost, SpareLostMax);
     $display("FIGURE tb_bm_wheel 25G reader wait %0d cycles (bound %0d), least slack %0.1f cycles, %0d late",
              worst_paced_wait, WHEEL_LEN - 1, worst_paced_slack, n_late);
     $display("FIGURE tb_bm_wheel %0d riders, %0d back-to-back reads of one cell, %0d unused writes, %0d cells offered more than once",
