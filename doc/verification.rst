@@ -148,15 +148,28 @@ Tests
      - Passes
    * - ``express_delay``
      - Cycles from ``exp_eligible_o`` to the express first beat with
-       preemptable frames in progress, all eight ports together, at most 8
+       preemptable frames in progress, all eight ports together, at most 8.
+       Beside it the staging wait of every express frame is reported
+       (``express_staging_wait``). The specification does not bound it yet,
+       so it is measured from what it does give: the frame's queue is empty,
+       its gate open and its express side idle, so it is at the head of its
+       queue from its enqueue, which we take as the earliest enqueue of a
+       stored frame (16 cycles after its last beat in). The wait runs from
+       there to the first cycle of ``exp_eligible_o``, so it also holds any
+       wait of the last cell's write beyond the nominal 3 cycles. Every
+       express frame must be measured
      - Express delay, DR5
-     - Passes. Worst delay 4 cycles over 240 frames
+     - Passes at seed 11 on the design before the bank wheel. Worst delay 4
+       cycles over 240 frames, staging wait 8 to 15 cycles
    * - ``tput_64``, ``tput_65``, ``tput_imix``
      - Every egress at 100% of line rate over 200,000 cycles with
        store-and-forward unicast permuted between ports of equal speed, no
        drop. Each egress starts behind a standing queue of about three of
-       the largest frames, and no idle octet is allowed in the window
-     - Throughput target, DR8
+       the largest frames, and no idle octet is allowed in the window. The
+       peak receive FIFO fill of each speed class is reported
+       (``<test>_rx_fifo_peak_25g``, ``_10g``) and must stay under 512
+       octets at 25 Gb/s and within 256 octets below
+     - Throughput target, DR8, RV5
      - Passes. Every egress at 100% with no idle octet
    * - ``storm``
      - Broadcast and multicast storms of 64 to 9,216 octets from every port
@@ -537,6 +550,53 @@ Tests
      - Passes at seed 74 with 622 frames. ``FREE_CELLS`` fell to 15,584 at
        the lowest, against the bound of 11,722, and the 25 Gb/s receive FIFO
        peak was 35 octets
+   * - ``wheel_spare``
+     - Frames of 64 and 65 octets at line rate in each speed group of four
+       ports: the first port alternates unicasts to the second with
+       multicasts to the third and fourth, the second alternates unicasts to
+       the first with the same multicasts, and the third alternates unicasts
+       to the first two. Every egress then takes exactly its line rate from
+       two ingresses. Heads sit in the bank with the most free cells, so a
+       side that follows its queue finds its next bank anywhere on its lane's
+       turn, and its own lane alone can't keep up with 64-octet frames. Every
+       egress must run at 100% with no idle octet over 200,000 cycles after
+       20,000 cycles of warm-up, behind a standing queue, with no drop and
+       every frame checked by the scoreboard
+     - Throughput target, Buffer manager, RV5
+     - Passes at seed 75 on the design before the bank wheel, with every
+       egress at 100% and a 25 Gb/s receive FIFO peak of 47 octets
+   * - ``bank_mixed_congested``
+     - Port 0 alternates frames to port 4 with frames of 64 to 1,024 octets
+       to the idle port 1. Three in four frames to port 4 have 64 octets and
+       the fourth 2 to 7 cells. Reserves keep their defaults, and the fill
+       pool is worked out from ``FREE_CELLS`` and ``CTX_USED`` by the
+       reference model's admission rule. With port 4 stalled, 1,500 pairs
+       must go in without a refusal and ``FREE_CELLS`` must follow the cells
+       held at port 4 (up to 16 cells above once the sources stop). Then
+       ``ADM_HEADROOM`` is set under the fill pool by the exact cells of 64
+       more pairs, 64 cells in flight and 8 cells per bank, and the pairs
+       must go in without a refusal. Port 4 then drains at 10 Gb/s while
+       port 5 adds short frames to it, with nothing refused. Last, with port
+       4 stalled and the headroom 16 cells above the fill pool less its
+       margin, 16 short frames from port 0 must all be refused. At idle every
+       cell, charge and descriptor must be back
+     - Queues and admission, RV6
+     - Passes at seed 76 on the design before the bank wheel. 2,778 cells
+       held at port 4 with ``FREE_CELLS`` at 13,555, the 64 pairs went in
+       under a headroom of 11,120 and all 16 probes were refused at the
+       bracket
+   * - ``jumbo_start_all``
+     - All eight network ports start a 9,216-octet frame on the wire in the
+       same cycle, each to another port of its speed. Then, in two rounds,
+       both contexts of every port receive one behind closed gates and all
+       gates open in one cycle, so the sixteen transmit sides start within 8
+       cycles of each other. The transmit MAC model takes beats at line rate
+       and fails the test on any underrun, and every frame must arrive
+       intact. The head bank of a frame is the buffer manager's choice, so
+       no round can put the heads in one bank
+     - Stream format, Transmission, RV2
+     - Passes at seed 77 on the design before the bank wheel, with the
+       sixteen starts of each gated round within 3 cycles
 
 Cut-through
 -----------

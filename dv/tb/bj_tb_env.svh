@@ -354,3 +354,22 @@ task finish_traffic(bit tail_drops_zero = 1);
   check_stats(tail_drops_zero);
   check_idle();
 endtask
+
+// Peak receive FIFO fill of each speed class in use, against the FIFO the specification sizes
+// for it. A 25 Gb/s peak must stay under 512 because the level counts the beat in flight.
+task report_rx_fifo();
+  string names[4] = '{"1g", "2g5", "10g", "25g"};
+  bit used[4];
+  foreach (wire_speed[p]) if (!rx_burst[p]) used[wire_speed[p]] = 1;
+  for (int speed = 3; speed >= 0; speed--) begin
+    int limit;
+    int peak;
+    if (!used[speed]) continue;
+    limit = (speed == 3) ? rx_fifo_octets_fast : rx_fifo_octets;
+    peak  = rx_fifo_peak_speed[speed];
+    $display("FIGURE %s_rx_fifo_peak_%s %0d octets, FIFO %0d octets", test_name, names[speed],
+             peak, limit);
+    check((speed == 3) ? peak < limit : peak <= limit, $sformatf(
+          "receive FIFO peak %0d octets at %s, FIFO %0d octets", peak, names[speed], limit));
+  end
+endtask

@@ -12,6 +12,7 @@ package bj_tb_pkg;
   localparam int MIN_FRAGMENT = 60;
   localparam int MIN_TAIL = 64;
   localparam int ID_MAGIC = 8'hB1;
+  localparam int ADM_POOL_MARGIN_CELLS = 64;
 
   // Register map
   localparam int REG_ID = 16'h0000;
@@ -1159,6 +1160,54 @@ package bj_tb_pkg;
       forward(f);
     endfunction
 
+    // Admission of a frame from the shared pool. The fill pool is FREE_CELLS, which already
+    // leaves out the cells held ahead, less the part of each reserve that its context's charged
+    // and held cells don't cover. Returns the fill pool, and admit tells whether a frame at its
+    // first beat on context ctx is taken under the rule of the specification.
+    function int adm_fill_pool(int free_cells, int charged[NUM_STREAMS], int held_ahead);
+      int pool;
+      pool = free_cells;
+      for (int s = 0; s < NUM_STREAMS; s++) begin
+        int uncovered;
+        uncovered = adm_reserve(s) - charged[s] - held_ahead;
+        if (uncovered > 0) pool -= uncovered;
+      end
+      return pool;
+    endfunction
+
+    function int adm_reserve(int ctx);
+      return int'((ctx % NUM_SIDES == SIDE_EXP) ? regs[REG_ADM_RESERVE_EXP] : regs[REG_ADM_RESERVE_PRE]);
+    endfunction
+
+    // Level the fill pool must pass to admit from the shared pool: the headroom and the 64
+    // cells the pre-allocation keeps
+    function int adm_fill_floor();
+      return int'(regs[REG_ADM_HEADROOM]) + ADM_POOL_MARGIN_CELLS;
+    endfunction
+
+    function bit adm_admit(int ctx, int charged[NUM_STREAMS], int class_used, int tclass,
+                           int free_cells, int held_ahead);
+      int p;
+      int port_used;
+      int shared;
+      p = ctx / NUM_SIDES;
+      if (charged[ctx] < adm_reserve(ctx)) return 1;
+      port_used = charged[NUM_SIDES*p] + charged[NUM_SIDES*p+1];
+      shared = free_cells;
+      for (int s = 0; s < NUM_STREAMS; s++)
+        if (adm_reserve(s) > charged[s]) shared -= adm_reserve(s) - charged[s];
+      return port_used < int'(port_reg(p, PREG_ADM_THRESHOLD)) &&
+          class_used < int'(regs[REG_CLASS_THRESHOLD+4*tclass]) && shared > 0 &&
+          adm_fill_pool(free_cells, charged, held_ahead) > adm_fill_floor();
+    endfunction
+
+    // Earliest enqueue of a stored frame after its last beat's handshake, by the steps of
+    // the specification: last cell's grant 3, end record 1, context FIFO 1, policing 8,
+    // verdict FIFO 1, frame register 1, queue manager's answer 1
+    function int stored_enqueue_cycles();
+      return 16;
+    endfunction
+
     // With err set, only a stomped cut-through copy can come of the frame
     function void forward(bj_frame f, int err = -1);
       octets_t d;
@@ -1374,6 +1423,7 @@ package bj_tb_pkg;
   bit rx_fifo_check = 1;
   int rx_fifo_peak;
   int rx_fifo_peak_fast;
+  int rx_fifo_peak_speed[4];
   int rx_busy[NUM_PORTS];
   int rx_beats[NUM_NET_PORTS][NUM_SIDES];
 
@@ -1409,6 +1459,13 @@ package bj_tb_pkg;
 
   // Cycle in which the first beat of each sent frame was offered, by id and egress
   longint tx_start_cycle[longint];
+
+  // Last beat accepted at ingress by frame id, kept while record_rx_end is set
+  bit record_rx_end;
+  longint rx_end_cycle[int];
+
+  // First cycle of exp_eligible_o, by port and the cycle its frame's first beat was offered
+  longint exp_eligible_start[NUM_NET_PORTS][longint];
 
   bj_scoreboard sb;
   bj_ref_model model;

@@ -65,6 +65,8 @@ module bj_tb_rx_mac
     delivered[active_side][delivered[active_side].size()-1] += count;
     fifo_level[active_side] += count;
     if (fifo_level[active_side] > rx_fifo_peak) rx_fifo_peak = fifo_level[active_side];
+    if (!rx_burst[PORT] && fifo_level[active_side] > rx_fifo_peak_speed[wire_speed[PORT]])
+      rx_fifo_peak_speed[wire_speed[PORT]] = fifo_level[active_side];
 
     // A 25 Gb/s wire must never fill its FIFO. The level counts the beat the switch may take
     // in this cycle, which the 512 octets cover on top of a 50-cycle tready wait.
@@ -214,6 +216,7 @@ module bj_tb_rx_mac
         fifo_level[s] -= beat_octets[s];
         if (consumed[s] == f.data.size()) begin
           if (measure && f.id >= 0) rx_last_beat[f.id] = cycle;
+          if (record_rx_end && f.id >= 0) rx_end_cycle[f.id] = cycle;
           void'(delivery[s].pop_front());
           void'(delivered[s].pop_front());
           consumed[s] = 0;

@@ -240,6 +240,7 @@ module tb_top;
             end else if (eligible_since[p] >= 0) begin
               longint delay;
               delay = cycle - eligible_since[p];
+              exp_eligible_start[p][cycle] = eligible_since[p];
               express_delay_count++;
               if (delay > express_delay_max) express_delay_max = delay;
               eligible_since[p] = -1;

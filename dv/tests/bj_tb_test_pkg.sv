@@ -24,6 +24,7 @@ package bj_tb_test_pkg;
     `include "bj_tests_psfp_marks.svh"
     `include "bj_tests_bank.svh"
     `include "bj_tests_wheel.svh"
+    `include "bj_tests_lanes.svh"
   endclass
 
 endpackage

@@ -620,10 +620,21 @@ endtask
 
 // Express delay
 
+// The staging wait of each express frame runs from its arrival at the express queue, taken
+// as the specification's earliest enqueue of a stored frame after its last beat in, to the
+// first cycle of exp_eligible_o. Its queue is empty, no gate is set and the express side is
+// idle, so the frame is at the head with its gate open from that arrival on, and the wait
+// also holds any write of its last cell beyond the nominal 3 cycles.
 task test_express_delay();
+  bj_frame express[$];
+  int egress[$];
+  longint staging_max;
+  longint staging_min;
+  int staged;
   reset_and_init();
   setup_switch();
   record_idle_cells();
+  record_rx_end = 1;
   for (int p = 0; p < NUM_NET_PORTS; p++) reg_write(port_addr(p, PREG_PREEMPT), 32'h0F);
   for (int round = 0; round < 30; round++) begin
     longint start;
@@ -633,17 +644,44 @@ task test_express_delay();
     for (int k = 0; k < 2; k++)
     send(p, 1, frame_from("preempt", k % 5, station_mac(fast_peer(p)), p), start);
     // Express frames arrive on every port together
-    for (int p = 0; p < NUM_NET_PORTS; p++)
-    send(p, 0, frame_from("preempt", 5 + round % 4, station_mac(fast_peer(p)), p),
-         start + 100 + 13 * round % 200);
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      bj_frame f;
+      f = frame_from("preempt", 5 + round % 4, station_mac(fast_peer(p)), p);
+      send(p, 0, f, start + 100 + 13 * round % 200);
+      express.push_back(f);
+      egress.push_back(fast_peer(p));
+    end
     wait_cycles(1500);
   end
   wait_quiet();
+
+  // Staging wait of every express frame
+  staging_max = -1;
+  staging_min = -1;
+  staged = 0;
+  foreach (express[i]) begin
+    longint key;
+    longint eligible;
+    longint staging;
+    key = longint'(express[i].id) * 16 + egress[i];
+    if (!tx_start_cycle.exists(key) || !rx_end_cycle.exists(express[i].id)) continue;
+    if (!exp_eligible_start[egress[i]].exists(tx_start_cycle[key])) continue;
+    eligible = exp_eligible_start[egress[i]][tx_start_cycle[key]];
+    staging = eligible - rx_end_cycle[express[i].id] - model.stored_enqueue_cycles();
+    if (staging_max < 0 || staging > staging_max) staging_max = staging;
+    if (staging_min < 0 || staging < staging_min) staging_min = staging;
+    staged++;
+  end
   $display("FIGURE express_delay_max %0d cycles", express_delay_max);
   $display("FIGURE express_delay_cases %0d frames", express_delay_count);
+  $display("FIGURE express_staging_wait %0d to %0d cycles from %0d cycles after the last beat in to exp_eligible_o (%0d frames)",
+           staging_min, staging_max, model.stored_enqueue_cycles(), staged);
   $display("FIGURE express_blocking_max %0d cycles", express_blocking_max);
   check(express_delay_count > 0, "exp_eligible_o never rose");
   check(express_delay_max <= 8, $sformatf("express delay %0d cycles, above 8", express_delay_max));
+  check(staged == express.size(), $sformatf(
+        "staging wait measured for %0d of %0d express frames", staged, express.size()));
+  report_rx_fifo();
   finish_traffic();
 endtask
 
@@ -713,6 +751,7 @@ task test_throughput(string file);
     check(rx_wire_idle[p] == 0, $sformatf(
           "ingress %0d feeder ran short for %0d octets in the window", p, rx_wire_idle[p]));
   end
+  report_rx_fifo();
   finish_traffic();
 endtask
 

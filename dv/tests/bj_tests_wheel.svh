@@ -200,6 +200,6 @@ task run_wheel_test(string name);
   case (name)
     "bank_spread": test_bank_spread();
     "discard_rate": test_discard_rate();
-    default: $fatal(1, "unknown test %s", name);
+    default: run_lanes_test(name);
   endcase
 endtask
