@@ -189,7 +189,11 @@ Tests
        first drops a random run of 0 to 7 cells. The sixteen starts of a
        round must lie within 8 cycles, and the transmit MAC model fails the
        test on any mid-frame gap. The management port has no gates and is
-       left out
+       left out. Once a frame's head comes from the bank with the most free
+       cells, the runs no longer steer the heads into one bank, but every
+       side still starts together, and on the bank wheel each side's first
+       read waits for its own lane wherever its head lies, so the case stays
+       reached
      - Stream format, Transmission
      - Fails on the design with the new transmit read rules, see below. It
        also runs at seeds 1 to 19 (``start_align_seed1`` to
