@@ -1162,8 +1162,10 @@ package bj_tb_pkg;
 
     // Admission of a frame from the shared pool. The fill pool is FREE_CELLS, which already
     // leaves out the cells held ahead, less the part of each reserve that its context's charged
-    // and held cells don't cover. Returns the fill pool, and admit tells whether a frame at its
-    // first beat on context ctx is taken under the rule of the specification.
+    // and held cells don't cover. Admission by the emptiest bank sees eight times the free cells
+    // of that bank, which no register shows, so this is its upper end, and a test that expects
+    // no refusal must leave a slack per bank on top. adm_admit tells whether a frame at its
+    // first beat on context ctx can be taken under the rule of the specification.
     function int adm_fill_pool(int free_cells, int charged[NUM_STREAMS], int held_ahead);
       int pool;
       pool = free_cells;
