@@ -8,6 +8,7 @@ module tb_bm_wheel;
   localparam int PoolCap = 12;
   localparam int ErrorLimit = 10;
   localparam int DrainLimit = 200_000;
+  localparam longint CycleLimit = 1_000_000;
   localparam int SettleLimit = 5_000;
   localparam int ReadAhead = 8;
   localparam int RefillLevel = 4;
@@ -643,6 +644,10 @@ module tb_bm_wheel;
     logic disc_valid_n = disc_valid;
     bj_disc_req_t disc_req_n = disc_req;
 
+    if (cycle > CycleLimit) begin
+      $display("FAIL tb_bm_wheel: watchdog at cycle %0d", cycle);
+      $fatal(1, "tb_bm_wheel: watchdog");
+    end
     bank_checks();
     observe(wr_valid_n, rd_valid_n, disc_valid_n);
     drive(wr_valid_n, wr_req_n, rd_valid_n, rd_req_n, disc_valid_n, disc_req_n, alloc_ready_n);
