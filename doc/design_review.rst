@@ -57,11 +57,13 @@ case in the test plan (``doc/verification.rst``).
      - critical
      - All express heads sit in one bank when the windows open, and the ninth
        read misses the 8-cycle bound.
-     - The first two cells of every express head are staged in the transmit
-       adapter, and every side stages two cells before it starts a frame.
-     - ``tb_tx_port``, ``express_delay``. ``make formal`` proves the bank
-       wait bounds the staging relies on (``bank_arbiter``), not the express
-       bound end to end
+     - The first cells of every express head are staged in the transmit
+       adapter (five at 25 Gb/s, two at 10 Gb/s, one below), and every side
+       stages as many before it starts a frame. A read waits at most one turn
+       of the bank wheel.
+     - ``tb_tx_port``, ``express_delay``. ``make formal`` proves the wheel
+       (``bank_wheel``) and the start rule on one side (``tx_no_underrun``),
+       not the express bound end to end
    * - DR6
      - critical
      - A slow cut-through frame waits for a whole cell before its header
@@ -163,15 +165,12 @@ case in the test plan (``doc/verification.rst``).
      - The transmit frame start is on time only while at most three other
        sides are urgent at the bank of its first read, and two reads in flight
        starve a 25 Gb/s side mid-frame when every read waits long.
-     - Urgent reads go first at each bank and may take write slots in short
-       bursts, and a side issues each read as soon as its address is known.
-       Each side has a second request register on the other side's read
-       stream, so its two reads wait at the banks together, and it is urgent
-       below three rows in hand. The preemptable side keeps its flag while an
-       express frame of its port starts.
-     - ``make formal`` (``bank_arbiter``, ``bank_arbiter_urgent``),
-       ``tb_buffer_manager``, ``tb_bm_storm``, ``tb_tx_port_net`` (every
-       read at its bound) and ``start_align`` (see the known issues)
+     - Replaced by the bank wheel. Each port's read lane visits every bank
+       once per turn, a side reads its cells in bank order at every visit,
+       and it starts a frame only with a turn's worth of cells staged.
+     - ``make formal`` (``bank_wheel``, ``tx_no_underrun``),
+       ``tb_buffer_manager``, ``tb_bm_wheel``, ``tb_bm_storm``,
+       ``tb_tx_port_net`` and ``start_align``
    * - CR6
      - major
      - Four 10 Gb/s ports send preemptable broadcast of 64 octets, about 1.3
@@ -244,13 +243,12 @@ case in the test plan (``doc/verification.rst``).
      - critical
      - Eighteen sides urgent at one bank: the last is served about 21 cycles
        late and a frame runs dry after its first beat.
-     - Urgent reads go first with at most 9 cycles of wait. The preemptable
-       side of a port keeps its flag while an express frame of the port
-       starts, because the MAC still sends the preemptable frame until it
-       preempts it, so for that while both sides of a port are urgent and
-       the proof's assumption of at most nine urgent sides does not hold.
-     - ``make formal`` (``bank_arbiter_urgent``, nine urgent sides),
-       ``tb_bm_storm``, ``tb_tx_port_net``, ``start_align``
+     - Replaced by the bank wheel, so no two sides meet at a bank. A read
+       waits at most one turn of 22 cycles for its lane, and the staging
+       depth covers that turn, the RAM and the path to the MAC.
+     - ``make formal`` (``bank_wheel``, ``tx_no_underrun``),
+       ``tb_bm_storm``, ``tb_tx_port_net``, ``start_align`` and its 19
+       other seeds
    * - RV3
      - critical
      - At 1 Gb/s the decision waits behind an 8-copy broadcast in the linker
@@ -271,11 +269,13 @@ case in the test plan (``doc/verification.rst``).
        of port 3 runs dry 12 cycles after its first beat (``start_align``).
        Arbitration lets every side meet every other at one bank, and a
        frame collects several cells in one bank when banks run short.
-     - Not fixed. The plan replaces arbitration with a fixed bank wheel and
-       bank-order placement with bursts at both ends. The wheel alone was
-       built and proved, but without transmit bursts its readers
-       ran dry in ``tb_bm_storm``, so it is not in the design.
-     - ``start_align`` (fails, known issue)
+     - Fixed. The bank wheel replaces arbitration, and each transmit side
+       reads in bursts along its lane and stages a turn's worth of cells
+       before a start. Cells still follow the allocator's rotation over the
+       banks, so a frame lies in bank order while its next bank has free
+       cells; strict bank-order placement is not built (RV6).
+     - ``start_align`` at seed 66 and seeds 1 to 19, ``jumbo_start_all``,
+       ``tx_no_underrun``, ``bank_wheel``
    * - CR13
      - major
      - The specification's stage count gives 71 cycles of cut-through
@@ -354,14 +354,23 @@ case in the test plan (``doc/verification.rst``).
      - critical
      - 64-octet frames into a 25 Gb/s egress wait a whole wheel turn per
        frame, and a writer with one cell ready misses its next bank.
-     - Not built: bursts at both ends depend on the bank wheel.
-     - ``tput_64``, ``tput_65``, ``tput_imix`` (pass on the slot arbiter)
+     - Transmit bursts are built: a side loads its next read in the cycle
+       after each grant and takes every visit of its lane, and a visit left
+       unused goes to another waiting access (spare visit). The receive
+       contexts still hold two cells, and their writes keep up through the
+       allocator's bank rotation and spare visits; the multi-cell write
+       burst is not built.
+     - ``tput_64``, ``tput_65``, ``tput_imix``, ``wheel_spare``, receive FIFO
+       peak in every test, ``tx_no_underrun``
    * - RV6
      - critical
      - With strict bank order a congested port's frames fill a few banks,
        and admission by the emptiest bank refuses every port.
-     - Not built: head cell from the fullest bank and leftovers back to the
-       free FIFOs come with bank-order placement.
+     - Not built. A placement with the head from the fullest bank was built
+       and kept out of the design, because with it ``tput_65``,
+       ``tput_imix`` and ``storm_isolation`` fail. A likely cause, not
+       confirmed, is that contexts restarting together all pick the same
+       fullest bank and wait for its free FIFO.
      - ``bank_full_order`` (fails, known issue), ``bank_balance`` (passes;
        the register map shows the total free count only)
    * - RV7
