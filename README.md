@@ -33,14 +33,15 @@ What the RTL does today:
   so a suspended preemptable frame waits while express frames pass. Start of
   frame timestamps, 64-octet cells with two-ahead pointers, an FCS check on
   every frame, and discard of errored, runt and oversize frames.
-- Buffer manager with 16,384 cells in eight single-port banks. Each bank
-  alternates write and read slots, so a write or discard waits at most 49
-  cycles and a read at most 35, urgent transmit reads go first with at most
-  9 cycles of wait, and one slot serves every reader of the same cell. Each
-  transmit side keeps two reads waiting at the banks at once. Read
-  counts with same-address forwarding for multicast, and admission against
-  per-context reserves, per-port and per-class thresholds and a headroom in
-  the shared pool, so frames are refused whole under overload.
+- Buffer manager with 16,384 cells in eight single-port banks, scheduled by
+  a fixed bank wheel of 22 positions instead of arbitration. Each port owns
+  a write lane and a read lane and the discard engine four lanes, every lane
+  visits the banks in order once per turn, and a visit its owner leaves
+  unused goes round-robin to another access waiting at that bank. One bank
+  read serves every reader of the same cell. Read counts with same-address
+  forwarding for multicast, and admission against per-context reserves,
+  per-port and per-class thresholds and a headroom in the shared pool, so
+  frames are refused whole under overload.
 - Header arbiter that serves express contexts first and a waiting
   preemptable header after at most two express grants (waits of at most 13
   and 27 cycles by the `fwd_arbiter` proof, see the known issues), and a
@@ -72,9 +73,11 @@ What the RTL does today:
 - Transmission selection per port and side with strict priority, per-class
   express or preemptable status changed at frame boundaries, gates, hold of
   the preemptable side, length-aware gating, the credit-based shaper, transmit
-  records and egress timestamp capture. The transmit adapter stages express
-  heads, pushes, pops and rewrites C-tags, pads popped frames to 64 octets and
-  recomputes the FCS.
+  records and egress timestamp capture. Each transmit side reads its cells in
+  bursts at its port's wheel visits, stages a turn's worth of cells (five at
+  25 Gb/s) before it starts a frame or an express head becomes eligible,
+  and the adapter pushes, pops and rewrites C-tags, pads popped frames to
+  64 octets and recomputes the FCS.
 - Management port at 64 bits with its sidebands, AXI4-Lite registers and table
   commands, 64-bit statistics counters in per-group RAMs with read-modify-write
   pipelines, interrupts, and one egress timestamp FIFO per network port.
