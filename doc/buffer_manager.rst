@@ -375,7 +375,23 @@ This runs at three speed mixes (ports 0 to 3 at 25 Gb/s and 4 to 7 at
 only. The third run, aligned starts, sends 9,216-octet and 1,518-octet frames
 from every port to another port at 25 Gb/s from several skews. A transmit
 cell that comes back after the model's line-rate need is counted late, and
-``tb_bm_storm`` fails on any.
+the bench fails on any.
+
+``tb_bm_storm`` is a bench of its own with the same storm phases. Its
+transmit sides stage five cells at 25 Gb/s, two at 10 Gb/s and one below, and
+read in bank order at their lane's visits. Its receive contexts keep a ring
+of complete cells (two in the first two storm sets, four in the rest). It
+checks late cells, the MAC receive FIFOs, cell ownership, row data, frees and
+charges back to zero, and the counters at idle.
+
+``tb_bm_wheel`` checks the wheel from the port list alone. It keeps its own
+wheel position and checks in every cycle that a bank gives one access, that
+the owner lane's access (express first) wins its visit, that a spare visit is
+used while others wait there and that no requester loses more than one spare
+visit to each other one, that rows come back 3 cycles after their grant with
+the data written, and that every cell is offered, written, read and freed in
+order. A last phase takes all 16,384 cells through the allocator once and
+returns them as unused writes.
 
 The readers stage four cells, because the first frame read of a frame can
 wait 21 cycles for its visit and its row comes 3 cycles after that, 25 cycles
