@@ -370,6 +370,52 @@ gating (12,171) and the two editors (10,694 each). The worst path still
 starts at ``cfg_i`` (the port's speed) and ends in the preemptable side's
 read urgency flag.
 
+Transmit port with burst reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth-unit UNIT=bj_tx_port`` was run on port 0 on the RTL of commit
+994e03d, which reads cells in bursts on the bank wheel, stages up to five
+cells per head and keeps six rows per side reader.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Cells
+     - Cells buffered
+     - WNS netlist
+     - WNS buffered
+     - Hold WNS
+   * - 994e03d
+     - 172,878
+     - 187,079
+     - 163
+     - 140
+     - 52
+
+The three largest submodules of that netlist are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Submodule
+     - Cells
+   * - Side 0 reader cell FIFO RAM (``bj_ram_tp``, 6 rows)
+     - 22,482
+   * - Side 1 reader cell FIFO RAM
+     - 22,482
+   * - Shaper (``bj_tx_cbs``)
+     - 13,076
+
+The two reader RAMs are in flops, because there is no macro of 6 rows. The
+staging RAM copies (128 rows each) and the cut-through RAMs map to macros.
+The next commit rounds the reader's RAM up to 8 rows so it maps to a macro
+as the 8-row FIFO did before (3,622 cells beside the macro at aa88264), which
+would bring the port to about 128,000 cells. That netlist has not been
+synthesized, and the port stays over its budget of 100,000. The worst path
+starts at ``cfg_i`` (the port's speed) and ends in the preemptable side's
+fetcher or editor.
+
 Gate engine after the restructuring
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -2026,6 +2026,42 @@ for simulation at full size. ``PortNoPreFirstUnderHold`` and
 ``PortFirstOnOpenGate`` (per side) hold for every first beat, cut-through
 frames included, and the adapter asserts ``AdapterNoFirstUnderBlock``.
 
+Burst reads on the bank wheel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transmit readers were reworked for the bank wheel, before the wheel
+itself is in the buffer manager, so the top-level runs below still use the
+bank arbiter with every read marked not urgent. ``tx_no_underrun`` was run
+in three ways on one side at the formal size, with 2 staged cells at
+25 Gb/s:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Staged cells
+     - Result
+   * - ``tx_no_underrun`` task ``prove`` (ABC PDR)
+     - 2
+     - Not decided: stopped by its 45-minute limit at frame 18, at a load
+       average near 20. It counts as not proved.
+   * - ``bounded/tx_no_underrun.sby`` (BMC, ``smtbmc yices``)
+     - 2
+     - No counterexample in the first 24 cycles after reset. A BMC run to
+       40 cycles found none up to cycle 37 and was stopped by its
+       30-minute limit.
+   * - ``tx_no_underrun`` task ``less`` (BMC, expected to fail)
+     - 1
+     - Fails at step 8: the side runs dry once the first cell has gone,
+       while the first read waits for its bank.
+
+The unit benches ``tb_tx_port``, ``tb_tx_port_net`` and ``tb_tx_ct`` pass at
+seed 1 with the wheel model. Rows M260 to M262 of ``dv/mutants/mutants.tsv``
+plant faults in the staging start rule and in the burst read issue, all
+against ``tb_tx_port_net``. M261 (two rows in hand instead of six) and M262
+(staging for 10 Gb/s at every speed) are killed by its read-bound case, and
+M260 survives and is waived (``dv/mutants/waivers.txt``).
+
 Coverage
 --------
 

@@ -6,6 +6,7 @@ less
 prove: mode prove
 less: mode bmc
 less: depth 20
+less: expect fail
 
 [engines]
 prove: abc pdr

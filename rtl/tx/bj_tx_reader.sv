@@ -233,9 +233,11 @@ module bj_tx_reader
     end
   end
 
+  // The RAM is rounded up to a power of two, the depths the macros come in
   bj_tx_row_fifo #(
-      .WIDTH($bits(bj_cell_row_t)),
-      .DEPTH(CELL_DEPTH)
+      .WIDTH    ($bits(bj_cell_row_t)),
+      .DEPTH    (CELL_DEPTH),
+      .RAM_DEPTH(2 ** $clog2(CELL_DEPTH))
   ) u_cell_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
