@@ -62,8 +62,9 @@ case in the test plan (``doc/verification.rst``).
        stages as many before it starts a frame. A read waits at most one turn
        of the bank wheel.
      - ``tb_tx_port``, ``express_delay``. ``make formal`` proves the wheel
-       (``bank_wheel``) and the start rule on one side (``tx_no_underrun``),
-       not the express bound end to end
+       (``bank_wheel``), the start rule on one side is checked to 24 cycles
+       (``tx_no_underrun``, bounded), and the express bound is not proved
+       end to end
    * - DR6
      - critical
      - A slow cut-through frame waits for a whole cell before its header
@@ -168,7 +169,7 @@ case in the test plan (``doc/verification.rst``).
      - Replaced by the bank wheel. Each port's read lane visits every bank
        once per turn, a side reads its cells in bank order at every visit,
        and it starts a frame only with a turn's worth of cells staged.
-     - ``make formal`` (``bank_wheel``, ``tx_no_underrun``),
+     - ``make formal`` (``bank_wheel``), bounded ``tx_no_underrun``,
        ``tb_buffer_manager``, ``tb_bm_wheel``, ``tb_bm_storm``,
        ``tb_tx_port_net`` and ``start_align``
    * - CR6
@@ -246,7 +247,7 @@ case in the test plan (``doc/verification.rst``).
      - Replaced by the bank wheel, so no two sides meet at a bank. A read
        waits at most one turn of 22 cycles for its lane, and the staging
        depth covers that turn, the RAM and the path to the MAC.
-     - ``make formal`` (``bank_wheel``, ``tx_no_underrun``),
+     - ``make formal`` (``bank_wheel``), bounded ``tx_no_underrun``,
        ``tb_bm_storm``, ``tb_tx_port_net``, ``start_align`` and its 19
        other seeds
    * - RV3
@@ -275,7 +276,7 @@ case in the test plan (``doc/verification.rst``).
        banks, so a frame lies in bank order while its next bank has free
        cells; strict bank-order placement is not built (RV6).
      - ``start_align`` at seed 66 and seeds 1 to 19, ``jumbo_start_all``,
-       ``tx_no_underrun``, ``bank_wheel``
+       bounded ``tx_no_underrun``, ``bank_wheel``
    * - CR13
      - major
      - The specification's stage count gives 71 cycles of cut-through
@@ -361,7 +362,7 @@ case in the test plan (``doc/verification.rst``).
        allocator's bank rotation and spare visits; the multi-cell write
        burst is not built.
      - ``tput_64``, ``tput_65``, ``tput_imix``, ``wheel_spare``, receive FIFO
-       peak in every test, ``tx_no_underrun``
+       peak in every test, bounded ``tx_no_underrun``
    * - RV6
      - critical
      - With strict bank order a congested port's frames fill a few banks,

@@ -235,12 +235,15 @@ whenever it has room. The management port's host takes one 64-bit beat per
 cycle, a cell per 8 cycles, and the port stages 5 cells whatever its speed
 setting.
 
-The proof ``tx_no_underrun`` checks this rule on one side at the reduced
+The harness ``tx_no_underrun`` checks this rule on one side at the reduced
 size of the proofs (a wheel of 8 cycles, banks 1 cycle apart, 2 cells staged
-at 25 Gb/s) with a MAC that takes beats at exactly 25 Gb/s from any phase.
-The rule needs cells in bank order. A frame that finds no free cell in its
-next bank is truncated, so a side never meets two cells of one frame in one
-bank.
+at 25 Gb/s) with a MAC that takes beats at exactly 25 Gb/s from any phase. It
+is a bounded check of 24 cycles after reset in ``make formal``, because the
+unbounded proof did not decide. The rule needs the cells of a frame in bank
+order. The allocator hands each receive context its cells from the banks in
+turn and skips a bank with no free cell, so that holds while every bank has
+free cells. When banks run empty a frame can skip a bank, and its reader can
+then miss a visit and wait a turn inside the frame.
 
 Management port
 ---------------

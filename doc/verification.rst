@@ -1637,7 +1637,7 @@ when CI stopped them two hours later.
      - The first beat is offered within 4 cycles of the first cycle of
        ``exp_eligible_o``, counted as ``bj_tx_assert_express`` counts, and
        never without such a cycle.
-   * - ``tx_no_underrun``
+   * - ``tx_no_underrun``, bounded to 24 cycles
      - ``bj_tx_reader`` and ``bj_tx_fetch`` of one side with ``BJ_FORMAL``
        (a wheel of 8 cycles, 2 cells staged at 25 Gb/s), one frame of 1 to
        32 cells from a free head bank, started at a free cycle with its
@@ -2095,6 +2095,42 @@ The concurrent checks of ``bj_tx_assert_express`` state the same properties
 for simulation at full size. ``PortNoPreFirstUnderHold`` and
 ``PortFirstOnOpenGate`` (per side) hold for every first beat, cut-through
 frames included, and the adapter asserts ``AdapterNoFirstUnderBlock``.
+
+Burst reads on the bank wheel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The transmit readers were reworked for the bank wheel, before the wheel
+itself is in the buffer manager, so the top-level runs below still use the
+bank arbiter with every read marked not urgent. ``tx_no_underrun`` was run
+in three ways on one side at the formal size, with 2 staged cells at
+25 Gb/s:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Staged cells
+     - Result
+   * - ``bounded/tx_no_underrun_pdr.sby`` task ``prove`` (ABC PDR)
+     - 2
+     - Not decided: stopped by its 45-minute limit at frame 18, at a load
+       average near 20. It counts as not proved.
+   * - ``tx_no_underrun`` (BMC, ``smtbmc yices``, in ``make formal``)
+     - 2
+     - No counterexample in the first 24 cycles after reset. A BMC run to
+       40 cycles found none up to cycle 37 and was stopped by its
+       30-minute limit.
+   * - ``bounded/tx_no_underrun_pdr.sby`` task ``less`` (BMC, expected to fail)
+     - 1
+     - Fails at step 8: the side runs dry once the first cell has gone,
+       while the first read waits for its bank.
+
+The unit benches ``tb_tx_port``, ``tb_tx_port_net`` and ``tb_tx_ct`` pass at
+seed 1 with the wheel model. Rows M265 to M267 of ``dv/mutants/mutants.tsv``
+plant faults in the staging start rule and in the burst read issue, all
+against ``tb_tx_port_net``. M266 (two rows in hand instead of six) and M267
+(staging for 10 Gb/s at every speed) are killed by its read-bound case, and
+M265 survives and is waived (``dv/mutants/waivers.txt``).
 
 Coverage
 --------

@@ -1,19 +1,14 @@
-[tasks]
-prove
-less
-
+# Bounded check: no counterexample within 24 cycles after reset. The
+# unbounded proof is bounded/tx_no_underrun_pdr.sby, which does not decide.
 [options]
-prove: mode prove
-less: mode bmc
-less: depth 20
+mode bmc
+depth 24
 
 [engines]
-prove: abc pdr
-less: smtbmc yices
+smtbmc yices
 
 [script]
-prove: read_slang -DBJ_FORMAL --top bj_fv_tx_no_underrun bj_pkg.sv bj_ram_tp.sv bj_tx_row_fifo.sv bj_tx_reader.sv bj_tx_fetch.sv bj_fv_tx_no_underrun.sv -I .
-less: read_slang -DBJ_FORMAL --top bj_fv_tx_no_underrun -G STAGE_LESS=1 bj_pkg.sv bj_ram_tp.sv bj_tx_row_fifo.sv bj_tx_reader.sv bj_tx_fetch.sv bj_fv_tx_no_underrun.sv -I .
+read_slang -DBJ_FORMAL --top bj_fv_tx_no_underrun -G STAGE_LESS=0 bj_pkg.sv bj_ram_tp.sv bj_tx_row_fifo.sv bj_tx_reader.sv bj_tx_fetch.sv bj_fv_tx_no_underrun.sv -I .
 prep -top bj_fv_tx_no_underrun
 memory_map
 opt -fast
