@@ -337,8 +337,11 @@ All three are registered. At idle with no frame in the buffer,
 Assertions
 ----------
 
-The unit asserts handshake stability on every interface (a read request may
-change while it waits, but it is never withdrawn), a wheel position in range
+The unit asserts handshake stability on its write and discard interfaces
+(a read request may change or be withdrawn while it waits, because a bank
+grants from the requests of the cycle alone, and a transmit side lets a
+staging read go for a visit that its port's other side needs), a wheel
+position in range
 that steps by one, owner lanes that follow the offsets and never meet at two
 banks, bank order two or three cycles apart, one op per bank and cycle, grants
 only to requesters at the bank and to the owner first, no idle bank while an

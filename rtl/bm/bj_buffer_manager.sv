@@ -274,8 +274,9 @@ module bj_buffer_manager
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_checks
     `BJ_ASSERT(BmWrStable,
                wr_valid_i[s] && !wr_ready_o[s] |=> wr_valid_i[s] && $stable(wr_req_i[s]))
-    // A transmit side may swap a waiting staging read for a frame read
-    `BJ_ASSERT(BmRdHeld, rd_valid_i[s] && !rd_ready_o[s] |=> rd_valid_i[s])
+    // A read is not held: a bank grants from this cycle's requests alone, and
+    // an express side lets a waiting staging read go for a visit its port's
+    // preemptable frame needs
     `BJ_ASSERT(BmRdRspLatency, rd_valid_i[s] && rd_ready_o[s] |-> ##RD_LAT rd_rsp_valid_o[s])
     `BJ_ASSERT(BmRdRspOnlyAfterRead,
                rd_rsp_valid_o[s] |-> $past(rd_valid_i[s] && rd_ready_o[s], RD_LAT))
