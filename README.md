@@ -166,17 +166,6 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 
 - Tests that fail and stay in the suite, each listed with its reason in
   `dv/tests/known_failures.txt`:
-  - `start_align`: with every port's gate opening at once, the preemptable
-    side of port 3 runs dry 12 cycles after its first beat (seed 66, octet
-    112), and at seed 7 the same. All sixteen sides are urgent at one bank
-    and a preemptable read waits 13 cycles against the 9 its staging covers.
-    The plan replaces bank arbitration with a fixed bank wheel, bank-order
-    placement and bursts at both ends. The wheel alone was built and proved
-    apart from the design, but without transmit bursts its readers ran dry
-    in `tb_bm_storm` and `start_align` failed at the same octet, so it is
-    not in this tree. The suite also runs `start_align` at seeds 1 to 19
-    (`start_align_seed1` and on), and each fails the same way at cycle
-    51,604 or 51,605.
   - `tb_gate_far_step`: `tb_gate_dense` with a 34.4 s step that brings far
     change times within reach. After the second step port 7 holds about
     3.5 us past its restart where the model releases. The engine before the
@@ -196,14 +185,24 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
     but it is not in this tree, because with it `ct_claim_late` no longer
     reaches a late decision: its long frame is stored with no late count.
     With the linked pending count alone (below) `ct_claim_late` passes.
-- Transmit read bounds: each side keeps two reads waiting at the banks at
-  once (the second on the other side's read stream), and `tb_tx_port_net`
-  shows no side running dry with every urgent read granted at its 9-cycle
-  bound. The bound needs the two reads of a side at different banks, which
-  fails when banks run out of free cells and a frame collects several cells
-  in one bank. The `bank_arbiter_urgent` proof assumes at most one urgent
-  read stream per port, which does not hold while both sides of a port are
-  urgent.
+- Bank wheel: strict bank-order placement (the head cell from the bank
+  with the most free cells, cells left over at a frame's end back to their
+  free FIFOs, truncation when the next bank is empty) and the receive
+  contexts' multi-cell write bursts are not in this tree. They were built,
+  and with them `tput_65`, `tput_imix` and `storm_isolation` failed, so a
+  frame's cells still follow the allocator's rotation over the banks, which
+  skips an empty bank. The unbounded `tx_no_underrun` proof did not decide
+  in 45 minutes, so `make formal` runs it bounded to 24 cycles. The staging
+  of a frame's later cells waits for the pointer in the row two before it,
+  so five staged cells at 25 Gb/s can take about three wheel turns (some 75
+  cycles) instead of one. The planted fault in the staging start rule
+  (M265) survives and is waived. A preemptable access waits behind its
+  port's express accesses without a bound (178 cycles seen in
+  `tb_bm_wheel`). The discard engine's four lanes free long frames at
+  every visit, but a short frame first waits for its lane to reach its
+  first bank. For 2-cell frames that gives about 0.57 cells per cycle
+  against the 1.45 of the whole ingress rate. This is worked out, not
+  measured, and `discard_rate` passes.
 - Header arbiter: reading the `fwd_arbiter` harness showed that its proof
   of the 27-cycle preemptable bound takes the tracked context through an
   asynchronously loaded flop that keeps the wait counter from ever seeing a
@@ -233,8 +232,8 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   | Commit | 77,595 | 100,000 | current |
   | Receive adapter, network port | 48,979 | 60,000 | current |
   | Queue manager | 100,070 | 120,000 | before the descriptor reserve |
-  | Transmit port, network port | 135,775 | 100,000 | current, a miss after two reworks |
-  | Buffer manager | 325,982 | 300,000 | current, a miss after one rework |
+  | Transmit port, network port | 172,878 | 100,000 | burst reader before its row RAM was rounded to 8 rows, a miss |
+  | Buffer manager | 349,965 | 300,000 | bank wheel, a miss |
   | Stream filtering | 282,351 | 300,000 | current |
   | Management | 262,234 | 200,000 | before the statistics adder change |
   | Gate engine | 959,131 | 150,000 | before next-close times, a miss after three reworks |
