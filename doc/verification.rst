@@ -189,15 +189,11 @@ Tests
        first drops a random run of 0 to 7 cells. The sixteen starts of a
        round must lie within 8 cycles, and the transmit MAC model fails the
        test on any mid-frame gap. The management port has no gates and is
-       left out. Once a frame's head comes from the bank with the most free
-       cells, the runs no longer steer the heads into one bank, but every
-       side still starts together, and on the bank wheel each side's first
-       read waits for its own lane wherever its head lies, so the case stays
-       reached
+       left out. A side's first read waits for its own read lane wherever
+       its head lies, so the case is reached on the bank wheel too
      - Stream format, Transmission
-     - Fails on the design with the new transmit read rules, see below. It
-       also runs at seeds 1 to 19 (``start_align_seed1`` to
-       ``start_align_seed19``), so the test passes only at 20 seeds
+     - Passes at seed 66 and at seeds 1 to 19 (``start_align_seed1`` to
+       ``start_align_seed19``)
    * - ``reset_traffic``
      - A broadcast storm fills the buffer, counters add up, reset under
        traffic, an access in the first cycle after it, then traffic again
@@ -817,13 +813,10 @@ arbiter let two express grants pass a waiting preemptable header its loaded
 rounds were no longer late, because the receive MAC model sends express
 frames first and left no preemptable header waiting. The loaded rounds now
 start with preemptable frames on every port, and the test passes at seeds
-64, 7 and 2024 with all four loaded rounds late. ``start_align`` fails at cycle 51,605, in one of its early rounds.
-The preemptable side of port 3 runs dry 12 cycles after its first beat, at
-octet 112. A likely cause, not traced, is that the preemptable side starts at
-the gate opening a few cycles before the express side, whose class waits for
-its length check, so the MAC model still sends the preemptable frame while
-the switch no longer flags that side's reads urgent because an express frame
-is in flight.
+64, 7 and 2024 with all four loaded rounds late. ``start_align`` then failed at cycle 51,605 with the
+preemptable side of port 3 dry at octet 112, under the slot arbiter with
+urgent reads. On the bank wheel with burst reads and a turn's worth of
+staging it passes at all 20 seeds in ``make test``.
 
 The whole suite was run on the merged design with the transmit MAC model
 treating a gap in mid-frame as an error, the receive FIFOs sized by speed and

@@ -121,6 +121,11 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Egress rate, 65-octet frames | 100 %, no drops | 100.000 % on every port, 0 idle octets, no drops | `tput_65` |
 | Egress rate, IMIX | 100 %, no drops | 100.000 % on every port, 0 idle octets, no drops | `tput_imix` |
 | Express delay, eligible to first beat | 8 cycles | 4 cycles worst over 240 frames | `express_delay` |
+| Express staging wait, 16 cycles after the last beat in to eligible | (stated apart from the delay) | 8 to 19 cycles over 240 frames | `express_delay` |
+| Egress rate, 64 and 65-octet unicast and 2-port multicast from two ingresses per egress | 100 %, no drops | 100.000 % on every port, 0 idle octets | `wheel_spare` |
+| Mid-frame transmit gaps with all 16 sides starting within 8 cycles | none | 0 over 24 rounds at each of 20 seeds | `start_align` and `start_align_seed1` to `_seed19` |
+| Mid-frame transmit gaps, 9,216-octet frames started together on all ports | none | 0 | `jumbo_start_all` |
+| MAC receive FIFO peak at line rate | 512 octets at 25 Gb/s, 256 below | 65 octets at 25 Gb/s, 23 at 10 Gb/s | `tput_64`, `tput_65`, `tput_imix`, `wheel_spare` |
 | Express blocking on the modeled wire | | 35 cycles worst | `preempt_suspend` |
 | Shaped rate, 2 Gb/s idle slope on a 10 Gb/s port, 64,000 cycles | within the idle slope | 400,088 bits against 400,000 (100.022 %) | `cbs` |
 | Shaped class beside a lower class that can't be preempted | every selection follows the credit | 632 selections as the replayed credit gives, 79 bursts after a lower frame | `cbs_blocked` |
@@ -273,11 +278,15 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   during its first iteration, while test builds ran beside it.
 - Proofs: `make formal` proves the queue manager's answers, tail drops and
   frame counts, selection across sides, length-aware gating, the header
-  arbiter's express bound of 13 cycles, cell ownership in the buffer manager at the
-  formal size (`cell_alloc`, `cell_free` and `cell_discard`, which meet at
-  the free lists), queue order and no loss with the express descriptor
+  arbiter's express bound of 13 cycles, the bank wheel (`bank_wheel`: every
+  bank serves one lane in every cycle, every lane visits every bank once per
+  turn, and a lane's access wins its visit), cell ownership in the buffer
+  manager at the formal size (`cell_alloc`, `cell_free` and `cell_discard`,
+  which meet at the free lists), queue order and no loss with the express descriptor
   reserve (`queue_free` and `queue_order`, frame thresholds of 6 or below,
-  the low 2 tag bits compared), no preemptable first beat under hold and no
+  the low 2 tag bits compared), no transmit gap inside a frame for one side
+  fed at its own lane's visits (`tx_no_underrun`, bounded to 24 cycles,
+  because the unbounded proof did not decide), no preemptable first beat under hold and no
   first beat on a closed gate at the transmit adapter's stream outputs
   (`tx_hold` and `tx_gate`, on `bj_tx_adapter` as built with its
   selection), and the express bound at the express side's frame start for
