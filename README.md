@@ -149,14 +149,13 @@ behind a standing queue so that store-and-forward latency does not show as
 idle wire (`doc/verification.rst`).
 
 Timing after synthesis is in `doc/timing.rst`. After buffering, forwarding
-(1,353 ps), commit (889 ps), the queue manager (825 ps), management
-(1,000 ps) and stream filtering (1,277 ps) meet timing on their own, as do
-the buffer manager with the bank wheel (339 ps, commit a003497) and the
-transmit port with burst reads (140 ps, commit 994e03d), and the receive
-adapter (991 ps) did on earlier RTL (`make synth-unit`). The queue manager
-now takes an accepted copy into its counts one cycle late, which took it
-from 712 ps short to 825 ps of slack. The whole switch was linked by `make synth` but not
-timed.
+(1,353 ps), commit (889 ps), the queue manager (825 ps), management (1,000 ps)
+and stream filtering (1,277 ps) meet timing on their own, as do the buffer
+manager with the bank wheel (339 ps, commit a003497) and the transmit port
+with burst reads (140 ps, commit 994e03d), and the receive adapter (991 ps)
+did on earlier RTL (`make synth-unit`). The queue manager now takes an
+accepted copy into its counts one cycle late, which took it from 712 ps short
+to 825 ps of slack. The whole switch was linked by `make synth` but not timed.
 
 ## Layout
 
