@@ -1098,6 +1098,15 @@ kills a fault. A run that hits the 1,800-second limit is reported as out of
 time and fails the target, as does a row that does not build. The target ends
 with one line of counts over the whole table.
 
+On the bank wheel the whole table was run once in ``.ci/run``: of 160 rows,
+156 were killed, M47 is proved equivalent, M256 and M265 survive and are
+waived, and M26 survived. M26 lets the fetcher show a frame's last beat
+before the next row is in, and the reworked ``tb_tx_port`` bank model, which
+hands rows back early, no longer reaches that case. ``tb_tx_port_net`` kills
+it with a wrong octet (frame 430, octet 60) on the faulted copy that the run
+had built, so the row now names that test. The rest of the table was not run
+again after that change.
+
 Rows that moved, changed or came back
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

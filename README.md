@@ -305,15 +305,18 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   lines or more over those runs, 124 of 158 covergroup bins hit
   (`doc/verification.rst`). A full run takes well over an hour, so CI does
   not run `make coverage`.
-- Planted faults: 157 rows in `dv/mutants/mutants.tsv`, one waived.
+- Planted faults: 160 rows in `dv/mutants/mutants.tsv`, two waived.
   `make mutants` fails on a survivor, a row that does not build or a time-out.
-  The 134 older rows were all killed in the last full run except M47, which
-  is proved equivalent. The 23 new rows (the linked pending count, the
-  first-beat block and the next-close and lap logic of the gate engine) were
-  run on their own with `dv/mutants/run.sh`: 22 were killed and M256
-  survived. M256 stops the count-down of a far change time's laps, and
-  `tb_gate_dense` checks only that no list swaps early, so it is waived in
-  `dv/mutants/waivers.txt` with that reason.
+  In the last full run, in `.ci/run` on the bank wheel, 156 rows were killed,
+  M47 is proved equivalent, and M256 and M265 survived and are waived with
+  their reasons in `dv/mutants/waivers.txt`. M256 stops the count-down of a
+  far change time's laps, which `tb_gate_dense` does not see. M265 starts a
+  frame on one staged row, which the staging order almost never lets happen.
+  M26 survived on `tb_tx_port`, whose bank model now hands rows back early.
+  It was killed by `tb_tx_port_net` on the same faulted copy, and the row
+  now names that test. The wheel's rows (M260 to M264) and the transmit
+  rows (M265 to M267) are in the table, and the arbiter's rows M80 and M81
+  and the urgency rows M82 and M83 left it with their lines.
 - Every top-level test of `dv/tests/tests.txt` was run at seeds 101 and 202,
   outside the suite's, on the RTL before the linked pending count and the
   first-beat block. Only the three known failures
