@@ -98,10 +98,6 @@ module bj_tsn_switch
   logic [NUM_STREAMS-1:0] rd_valid;
   logic [NUM_STREAMS-1:0] rd_ready;
   bj_rd_req_t [NUM_STREAMS-1:0] rd_req;
-  logic [NUM_STREAMS-1:0] rd_urgent;
-
-  // The transmit ports no longer mark reads urgent
-  assign rd_urgent = '0;
   logic [NUM_STREAMS-1:0] rd_rsp_valid;
   bj_cell_row_t [NUM_STREAMS-1:0] rd_rsp_row;
   logic disc_valid;
@@ -651,10 +647,6 @@ module bj_tsn_switch
   assign unused_ct = ^{rx_ct_prog[MGMT_PORT], rx_ct_stream[MGMT_PORT]};
 
   // Commit reads its pending counts itself, and its port serves the unit testbench
-  // The buffer manager has no urgent reads any more
-  logic unused_urgent;
-  assign unused_urgent = ^rd_urgent;
-
   logic unused_pending;
   assign unused_pending = ^pending;
 
