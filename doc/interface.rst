@@ -777,7 +777,8 @@ Stream gates
 The 64 stream gates run their lists in the gate engine, which shows each
 gate's state (open, internal priority value IPV, and a tick at the start of
 every list interval). A filtered frame samples its gate in the sixth cycle
-after its header handshake. A closed gate discards the frame. An open gate
+after its header handshake, the eighth after its second beat when the header
+arbiter is free. A closed gate discards the frame. An open gate
 with an IPV sets the frame's queue class to the IPV. The admission class,
 under which the frame's cells were charged, does not change.
 
@@ -1306,11 +1307,12 @@ side's own length check of the copy, whose descriptor length of 0 counts as
 the usual way, and no condition is looked at again later.
 
 The result of an express header reaches commit ``FWD_LAT`` (8) cycles after
-the header's handshake with forwarding. An express header leaves its FIFO
-one cycle after the second beat at the earliest and waits at most 13 cycles
-for forwarding (10 while no preemptable header waits), and a VLAN table
-write also skips one header grant. So the decision comes 10 to 23 cycles
-after the second beat's handshake when no table command intervenes. A frame cut through keeps its
+the header's handshake with forwarding. An express header reaches the
+header arbiter one cycle after the second beat, its handshake comes one
+cycle later at the earliest, and it waits there at most 13 cycles (10 while
+no preemptable header waits). A VLAN table write also skips one header grant.
+So the decision comes 11 to 23 cycles after the second beat's handshake when
+no table command intervenes. A frame cut through keeps its
 context's pending count up until its end record has retired it, so a frame
 right behind it on the same context is stored when its own decision comes
 first. The pending count of a stored frame drops at the earliest 17 cycles
@@ -1573,9 +1575,10 @@ which at the ingress line rate comes this much later than the first:
    * - 1 Gb/s
      - 41 cycles
 
-From the second beat, the header takes one cycle into its FIFO, waits for
-the header arbiter and takes the forwarding latency of 8 cycles to its
-result. Commit decides one cycle later and enqueues in the same cycle, and
+From the second beat, the header takes one cycle into its FIFO, at least one
+more to its handshake with forwarding because the header arbiter's grant is
+registered, and then the forwarding latency of 8 cycles to its result.
+Commit decides one cycle later and enqueues in the same cycle, and
 the copy is at the head of its queue, and the port claimed, one cycle after
 that. The transmit side then waits for its lead (see "Claim and start"
 below) and offers the first beat 4 cycles after selection. At 1 to 1 Gb/s
@@ -1584,8 +1587,8 @@ gives the cycle of each step for a header that finds the arbiter free and
 for the worst case, in which every express and every preemptable header
 arrives at once and this one is served last. While a preemptable header
 waits, the header arbiter gives the preemptable group one grant after every
-two express grants, so the header waits for eight express and four
-preemptable grants (13 cycles).
+two express grants, so the header waits 13 cycles, for eight express and
+four preemptable grants and then its own.
 
 .. list-table::
    :header-rows: 1
@@ -1600,25 +1603,25 @@ preemptable grants (13 cycles).
      - 42
      - 42
    * - Header handshake
-     - 42
+     - 43
      - 55
    * - Forwarding result at commit
-     - 50
+     - 51
      - 63
    * - Decision, enqueue handshake and head-cache write
-     - 51
+     - 52
      - 64
    * - Copy at the head of its queue, claim
-     - 52
+     - 53
      - 65
    * - Pop into the staged entry
-     - 53
+     - 54
      - 66
    * - Selection
-     - 54
+     - 55
      - 67
    * - First beat offered, 4 cycles through the editor
-     - 58
+     - 59
      - 71
 
 A cut-through entry is selected in the cycle after it is popped, because
@@ -1630,7 +1633,7 @@ cycles over the target of 64, and the target is met only while the header
 waits at most 6 cycles in the arbiter. The arbiter can't close that gap on
 its own. It takes one header a cycle, so when the express headers of all
 eight network ports arrive together the last of them is taken at least 7
-cycles after the first in any order, and its first beat comes at cycle 65
+cycles after the first in any order, and its first beat comes at cycle 66
 at best. The target holds in that case only with a shorter path from the
 handshake to the first beat.
 
@@ -2017,15 +2020,19 @@ new list within ``HOLD_ADVANCE`` after the CCT has already raised it, and low
 otherwise. A hold raised by the old list never lasts past the CCT.
 
 The look-ahead switches lists at the CCT less the new hold advance. Before
-that point it follows the old list, including the old list's cycles that the
-main schedule no longer reaches, and after it the new list. So a Set-And-Hold
-entry of the old list that starts at T raises hold at T less the old advance
-exactly when that is before the CCT less the new advance, and a Set-And-Hold
-entry of the new list always raises hold at its start less the new advance.
-With equal advances this means that the old list raises hold only for its
-entries before the CCT. A release is ignored while any hold raised this way
-is for an entry that the main schedule has not reached yet, and a hold raised
-for an old entry that never runs counts until the CCT.
+that point it follows the old list as it will run, cut short or stretched at
+the CCT, and after it the new list, so an old Set-And-Hold entry that the CCT
+removes raises no hold. A Set-And-Hold entry of the new list always raises
+hold at its start less the new advance. When the two advances differ, the
+look-ahead cuts short or stretches the old list at the CCT plus the old
+advance less the new advance instead. A larger old advance can then raise
+hold for an old entry that the CCT removes, and a larger new advance can
+leave an old Set-And-Hold entry that runs before the CCT without its hold. A
+release is ignored while any hold raised this way is for an entry that the
+main schedule has not reached yet. Until ``GATE_STATUS.SCHEDULED`` sets, the
+CCT is not known and the look-ahead follows the old list's own cycles, so a
+hold it raises then for an old entry that the CCT removes stays high until the
+CCT.
 
 Time to close
 ~~~~~~~~~~~~~
@@ -3002,12 +3009,3 @@ Limits
      - 16,384 cycles
    * - Express delay
      - 8 cycles from eligibility to the first beat
-
-Rules for features not yet built
---------------------------------
-
-The rule below for the gate engine has its case in the test plan.
-
-* A release, from a Set-And-Release entry or from the hold state loaded at a
-  list swap, is ignored when the advance walker has already passed a later
-  Set-And-Hold entry, so the hold for the next window stays asserted.
