@@ -25,7 +25,9 @@ at most 16,384 cycles and ends when ``STATUS.INIT_DONE`` reads 1. Until then:
 
 A reset in the middle of traffic drops every frame in the switch. A MAC that
 held part of a frame while ``tready`` was low may deliver the rest of it after
-reset. That tail fails the FCS check (see below) and is discarded.
+reset. That tail fails the FCS check (see below) and is discarded. A reset
+ends a frame being sent without its last beat, so the MAC's transmit side
+must be reset with the core.
 
 Top-level ports
 ---------------
@@ -69,7 +71,8 @@ service interface and side 1 the preemptable one.
        ``mgmt_rx_tuser_i``, ``mgmt_rx_tdata_i`` [64], ``mgmt_rx_tkeep_i`` [8]
      -
      - in
-     - Management port into the switch
+     - Management port into the switch. ``mgmt_rx_tuser_i`` marks an error on
+       the frame's last beat and must be low on the others.
    * - ``mgmt_rx_sb_i``
      - 21
      - in
@@ -115,7 +118,8 @@ error outcomes are:
    * - Case
      - Outcome
      - Counter
-   * - Frame ends on its first beat (16 octets or fewer)
+   * - Frame ends on its first beat (16 octets or fewer, on the management
+       port too)
      - Dropped at receive
      - ``RX_DROP_SHORT``
    * - Port disabled at the first beat
@@ -187,7 +191,8 @@ never finds ``tvalid`` low between the first and the last beat of a frame,
 whatever the other ports and sides do. The same holds for the management port
 at one 64-bit beat per cycle. A MAC may take beats faster than its line rate,
 and ``tvalid`` can then drop in the middle of a frame, but never for longer
-than the time the MAC has gained.
+than the time the MAC has gained. The line-rate figures assume a MAC that
+takes a beat whenever it holds at most 64 octets not yet sent.
 
 Inside the switch this rests on the bank wheel of the buffer manager and on
 the depth of staging. Each port has one read lane, which visits the eight
@@ -2081,7 +2086,9 @@ change is pending, the pending base time and cycle time are used and the
 change happens at the new cycle start. A ``STEP`` while another is armed is
 dropped and pulses ``config_err``, and a ``SET`` drops an armed step. A
 ``CONFIG_CHANGE`` during an armed step is accepted and its CCT is computed
-after the step is applied.
+after the step is applied. A ``STEP`` must be written at least 10,500 cycles
+plus the hold advance before the CCT of a pending change. A restart still
+waiting from an earlier step counts as a pending change.
 
 Lists
 ~~~~~
@@ -2283,7 +2290,8 @@ bits [1:0] are ignored.
      - Statistics
 
 A write applies the byte strobes, takes effect in the cycle after its
-handshake, and gets OKAY. A read of an unmapped address returns 0 with SLVERR,
+handshake, and gets OKAY. Bits outside a register's fields are ignored on
+write and read as 0. A read of an unmapped address returns 0 with SLVERR,
 and a write to one, or to a read-only register, is ignored with SLVERR. The
 slave takes one read and one write at a time.
 
@@ -2661,6 +2669,7 @@ Port p (0 to 8) has its registers at 0x1000 + 0x100 x p.
      - 0
      - Idle slope of class c in kb/s
 
+When ``ENABLE`` is cleared, frames already queued for the port still leave.
 ``ACCEPT`` 3 is reserved and behaves as 0. ``PORT_CTRL`` resets to ``ENABLE``
 0 and ``SPEED`` 3 on ports 0 to 3, 2 on the others, with every other field 0.
 ``SPEED`` 3 is legal on ports 0 to 3 only. A write of ``SPEED`` 3 to another
