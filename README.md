@@ -138,7 +138,7 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Cut-through latency, 25 to 10, 25 to 2.5, 25 to 1 Gb/s | 64 cycles | 25, 23, 22 cycles worst | `ct_back_to_back`, `ct_latency` |
 | Cut-through latency, 10 to 10, 10 to 2.5, 10 to 1 Gb/s | 64 cycles | 48, 25, 24 cycles worst | `ct_cond_faster`, `ct_latency` |
 | Cut-through latency, 2.5 to 2.5, 2.5 to 1 Gb/s | 64 cycles | 40, 37 cycles worst | `ct_latency`, `ct_slow` |
-| Cut-through latency, 1 to 1 Gb/s | 64 cycles | 64 cycles worst (62 with every express header at once and a broadcast being linked) | `ct_ring_free` (`ct_latency_worst`) |
+| Cut-through latency, 1 to 1 Gb/s | 64 cycles | 64 cycles worst, up to 68 with every express header at once (see the known issues) | `ct_ring_free`, `ct_latency_worst` |
 | Express egress rate under a preemptable storm of 1.18 copies per cycle | 100 %, no express drops | 100.000 % on ports 0 to 3 over 52,000 cycles, no express drops | `storm_isolation` |
 | Truncated frames under a 2-to-1 overload, 64 to 1,518 octets | none | 0 truncated, 615 refused whole | `overload_whole` |
 | Gate accuracy, engine | first cycle at or after the time | every change exact: 20,590 port gate changes, 6,507 hold edges, 173,830 stream gate changes, 10.9 M time-to-close checks over lists of 1, 2, 256 and random lengths with 32-cycle intervals, 77 swaps and 2 steps | `tb_time_gate` (`make build/unit/tb_time_gate/Vtb_time_gate`) |
