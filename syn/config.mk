@@ -40,6 +40,7 @@ ifeq ($(STEP),link)
 export SYNTH_NETLIST_FILES = $(NETLISTS)
 endif
 export SDC_FILE = $(BJ_ROOT)/syn/constraint.sdc
+export PRE_FLOORPLAN_TCL = $(BJ_ROOT)/syn/preplace.tcl
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
