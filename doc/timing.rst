@@ -71,13 +71,26 @@ its sources change.
 Constraints
 -----------
 
-Every data port has an input or output delay of 25 % of the period (781 ps)
+Every port has an input or output delay of 25 % of the period (781 ps)
 for setup and 5 % (156 ps) for hold, because each port faces a register of a
 neighbouring unit through a little logic. Inputs are driven by ``BUFx2`` and
-outputs carry 4 fF. ``rst_ni`` is a false path. Before placement we also
-switch off recovery and removal checks, because the reset net has thousands
-of sinks and no buffers yet. There is no clock uncertainty, and the clock is
-ideal.
+outputs carry 4 fF. There is no clock uncertainty, and the clock is ideal
+until clock tree synthesis.
+
+``rst_ni`` gets the same delays as the data inputs. It asserts
+asynchronously, but it is released by the reset synchronizer in front of the
+core, so its release is a timed path from that flop through the reset tree
+to every asynchronous clear pin. The timer checks it as recovery (maximum
+delay, like setup) and removal (minimum delay, like hold).
+
+Before placement the reset net has a sink at every flop and no buffers, so
+recovery and removal would only show the missing buffers. ``syn/timing.sh``
+switches those checks off for its synthesis figures, and ``syn/preplace.tcl``
+does the same in the floorplan step of the layout flow, whose timing repair
+would otherwise work on the unbuffered net. Both set the timer variable
+``sta_recovery_removal_checks_enabled`` instead of adding an exception to the
+SDC, so the SDC that floorplan writes for the later steps has none.
+Placement, clock tree, routing and the sign-off report all time the reset.
 
 Netlist and buffered figures
 ----------------------------
@@ -1135,10 +1148,11 @@ Placement trial
 
 We placed two units with ``STAGE=place`` (floorplan at 40 % utilization,
 global placement, ``repair_design`` and detailed placement) and timed them
-with wire parasitics estimated from the placed pins. Recovery and removal
-are checked here. The trial was run on the RTL before the gate engine and
-stream filtering were added and has not been repeated since, so it shows
-what wires cost rather than where the units stand now.
+with wire parasitics estimated from the placed pins. ``STAGE=place`` times
+recovery and removal, but this trial was run while ``rst_ni`` was still a
+false path, so its figures hold no reset path. It was run on the RTL before
+the gate engine and stream filtering were added and has not been repeated
+since, so it shows what wires cost rather than where the units stand now.
 
 .. list-table::
    :header-rows: 1
@@ -1178,11 +1192,11 @@ only the placed run is reduced.
 Other runs
 ----------
 
-No unit was taken through clock tree synthesis or routing, so hold figures
-use an ideal clock and mean little. Only the slow corner (WC) is timed. The
-figures belong to the RTL as it stood when they were measured and will move
-as the units change. The reduced builds were used only for the placement
-trial.
+The synthesis and placement figures above use an ideal clock, so their hold
+figures mean little, and only the slow corner (WC) is timed. The layout
+figures below have a clock tree and both corners. All figures belong to the
+RTL as it stood when they were measured and will move as the units change.
+The reduced builds were used only for the placement trial.
 
 Memory organisation
 -------------------
@@ -1417,47 +1431,255 @@ Layout
 ``make pnr UNIT=<module> [REDUCED=1]`` takes one unit through the stock
 OpenROAD flow on ASAP7 with ``syn/config.mk`` and ``syn/constraint.sdc``
 (the same clock and port delays as ``make synth``, with separate minimum and
-maximum delays on every port), both corners (``CORNERS = WC BC``), the
-fakeram macros, floorplan, placement, clock tree and routing. It then runs
-``syn/pnr_report.tcl`` in OpenROAD on the final database and parasitics and
-prints one line per corner: cells (fill cells left out), cell area,
-utilization, setup WNS and TNS, hold WNS and TNS, router DRC count and clock
-skew. A missing file, a line that does not parse, negative slack or a DRC
-error fails the target. The flow writes into ``build/pnr``.
-
-The flow was checked on one small module, ``bj_tx_select`` (commit
-2cedcca), where it routes in about 2 minutes with no DRC error:
+maximum delays on every port, ``rst_ni`` included), both corners
+(``CORNERS = WC BC``), the fakeram macros, floorplan, placement, clock tree
+and routing. The flow writes into ``build/pnr``. Then
+``syn/pnr_report.tcl`` reads the final database, its SDC and the extracted
+parasitics in OpenROAD and prints one line per corner with these columns:
 
 .. list-table::
    :header-rows: 1
 
-   * - Module
-     - Corner
+   * - Column
+     - Meaning
+   * - ``cells``, ``area_um2``, ``util``
+     - Cells (fill cells left out), their area and the share of the core
+   * - ``setup_wns``, ``setup_tns``
+     - Worst and total negative slack of every maximum-delay check
+   * - ``hold_wns``, ``hold_tns``
+     - The same for every minimum-delay check
+   * - ``recovery_wns``
+     - Worst recovery slack at an asynchronous clear pin
+   * - ``removal_wns``
+     - Worst removal slack at an asynchronous clear pin
+   * - ``drc``
+     - Violations left by the detailed router
+   * - ``skew``
+     - Worst setup clock skew
+
+The setup and hold columns cover every check, so they include recovery and
+removal. The target fails on a missing file, a line that does not parse, a
+column that is not a number (a unit without any recovery check prints
+``none``), any negative slack or a DRC error. It also fails when the final
+SDC has an exception on ``rst_ni`` or lacks one of its two input delays.
+With ``PNR_STAGE=place`` or ``PNR_STAGE=cts``, ``syn/pnr.sh`` stops the flow
+after that step and reports it with wires estimated from the placement.
+Such a run prints the table and then fails, because it has no routed wires
+and no DRC count.
+
+After the layout, ``make pnr`` runs the netlist test on the same run's
+synthesized netlist (``make netlist-test``, below). Either part failing fails
+the target.
+
+Management receive gearbox
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bj_rx_gearbox`` was laid out with ``make pnr UNIT=bj_rx_gearbox`` at two
+cores. We chose it because it is one of the two smallest units of the switch
+top and still clears 47 of its 266 flops asynchronously, and because it is
+instantiated once without parameters, so its netlist can stand in for its
+RTL in the top-level testbench. Its layout peaked at 1.4 GB. The whole flow
+took 4 minutes and routed with no DRC error. The table below is the final
+report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
      - Cells
      - Area (um2)
      - Setup WNS
      - Hold WNS
+     - Recovery WNS
+     - Removal WNS
      - Skew
-   * - ``bj_tx_select``
-     - WC
-     - 356
-     - 28.1
-     - 1,212
-     - 119
-     - 0
-   * - ``bj_tx_select``
-     - BC
-     - 356
-     - 28.1
-     - 1,401
-     - 135
-     - 0
+   * - WC
+     - 1,835
+     - 232.2
+     - 1,289.8
+     - 60.9
+     - 2,264.9
+     - 60.9
+     - 10.2
+   * - BC
+     - 1,835
+     - 232.2
+     - 1,438.2
+     - 44.5
+     - 2,322.5
+     - 100.7
+     - 10.2
+
+TNS is 0 at both corners. The worst hold slack at the slow corner is the
+removal check. The worst recovery path runs from ``rst_ni`` through the
+input buffer and one buffer that placement added to a sideband flop, and
+arrives at 1,005 ps against a required time of 3,270 ps. The reset net is
+short, so removal has the least margin. At the slow corner the reset reaches
+the nearest clear pin at 235 ps through the input buffer alone, while that
+flop's clock arrives at 125 ps and needs 50 ps of removal time.
+
+``PNR_STAGE=place syn/pnr.sh bj_rx_gearbox`` and
+``PNR_STAGE=cts syn/pnr.sh bj_rx_gearbox`` report the same run after
+placement and after the clock tree:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Recovery WNS, WC
+     - Recovery WNS, BC
+     - Removal WNS, WC
+     - Removal WNS, BC
+   * - Placement (ideal clock)
+     - 2,137.8
+     - 2,253.1
+     - 198.7
+     - 171.6
+   * - Clock tree
+     - 2,263.4
+     - 2,321.8
+     - 62.0
+     - 99.4
+   * - Routed (``make pnr``)
+     - 2,264.9
+     - 2,322.5
+     - 60.9
+     - 100.7
+
+Removal loses 72 to 137 ps at the clock tree, because the tree delays the
+capture clock while the reset path stays as placed.
+
+Shaper
+~~~~~~
+
+The gearbox's reset net needs a single buffer, so we also laid out a block
+with a real reset tree: the credit-based shaper ``bj_tx_cbs`` (13,291 cells
+in synthesis, 976 of them flops that clear asynchronously), with
+``make pnr UNIT=bj_tx_cbs`` at two cores. The flow took 22 minutes, peaked at
+4.2 GB and routed with no DRC error. The target then failed at the netlist
+test, which the shaper does not have. The layout figures are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Cells
+     - Area (um2)
+     - Setup WNS
+     - Hold WNS
+     - Recovery WNS
+     - Removal WNS
+     - Skew
+   * - WC
+     - 15,841
+     - 1,673.1
+     - 1,446.2
+     - 26.9
+     - 2,016.3
+     - 48.8
+     - 18.0
+   * - BC
+     - 15,841
+     - 1,673.1
+     - 1,509.6
+     - 58.6
+     - 2,177.1
+     - 91.4
+     - 18.0
+
+Placement buffered the reset net into a tree, and its deepest branch passes
+the input buffer and three more buffers, so the worst recovery path reaches
+its clear pin 1,283 ps after the edge. Hold repair at the clock tree step
+treats removal like hold. The two buffers at the head of the reset tree
+(``hold2333`` and ``hold2335``) come from it, and the removal figure depends
+on them. ``PNR_STAGE=place`` and ``PNR_STAGE=cts`` runs of ``syn/pnr.sh``
+gave, before routing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Recovery WNS, WC
+     - Recovery WNS, BC
+     - Removal WNS, WC
+     - Removal WNS, BC
+   * - Placement (ideal clock)
+     - 1,910.4
+     - 2,130.5
+     - 179.6
+     - 162.8
+   * - Clock tree
+     - 2,049.7
+     - 2,222.5
+     - 20.4
+     - 62.3
+   * - Routed (``make pnr``)
+     - 2,016.3
+     - 2,177.1
+     - 48.8
+     - 91.4
+
+Netlist test
+~~~~~~~~~~~~
+
+``make netlist-test UNIT=<module>``, which ``make pnr`` runs after the
+layout, checks the synthesized netlist of the layout run
+(``1_2_yosys.v``) in two ways (``dv/netlist/run.sh``):
+
+1. Reset from X. Icarus simulates the netlist alone with the ASAP7 RVT cell
+   models, so every flop starts at X. The harness
+   ``dv/netlist/tb_net_<unit>.sv`` first checks that a registered control
+   output is still X, asserts ``rst_ni`` for 4 cycles, releases it between
+   clock edges and then runs 48 cycles, raising ``init_done_i`` and sending
+   one frame. Every control output must be 0 or 1 at every falling clock edge
+   from the first cycle in reset to the end, and the frame must come out.
+2. One top-level test. Yosys reads the cells' Liberty functions, flattens
+   them into the unit and writes plain Verilog, which takes the place of the
+   unit's RTL file in the top-level testbench's file list. Verilator builds
+   the testbench with the flags of ``make test``, and the test named for the
+   unit in ``dv/netlist/units.txt`` runs at its seed and cycle budget from
+   ``dv/tests/tests.txt``. It must print ``PASS``.
+
+A unit can be tested this way when it is instantiated once in
+``bj_tsn_switch`` without parameter overrides, has a harness and a line in
+``units.txt``, and holds no memory macro, because the fakeram macros have no
+simulation model here. The testbench is built at full size only. Any other
+unit, and any reduced build, fails the test and so fails ``make pnr``. The
+top-level testbench is rebuilt only when the netlist, a source or the
+Verilator flags change, because a build takes about 12 minutes on a loaded
+machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Control outputs checked from X
+     - Top-level test
+     - Result
+   * - ``bj_rx_gearbox``
+     - ``mgmt_tready_o``, ``rx_valid_o`` (both sides)
+     - ``unicast_all`` (seed 5), in which the management port sends 24
+       frames through the gearbox
+     - Both pass (``make netlist-test UNIT=bj_rx_gearbox``), the top-level
+       test with 127,882 checks
+
+The beat and sideband outputs of the gearbox are data, qualified by
+``rx_valid_o``, and are not checked from X. We checked by hand that both
+parts can fail on a faulted copy of the netlist. With the clear pin of the
+``out_valid_q`` flop tied high, the reset harness reports ``rx_valid_o``
+unknown in every reset cycle. With bit 5 of the output beat register
+inverted, ``unicast_all`` fails at its final check, with frames that never
+left egress 0.
+
+Receive adapter
+~~~~~~~~~~~~~~~
 
 ``bj_rx_adapter`` (port 0, full size, 48,979 cells in synthesis) was started
-with ``NUM_CORES=4 make pnr UNIT=bj_rx_adapter`` on the RTL of commit caccf37
-on a loaded machine. It went through floorplan, placement (global placement
-alone took 27 minutes), clock tree and global routing. The global route
-report at the slow corner gives:
+with ``NUM_CORES=4 make pnr UNIT=bj_rx_adapter`` on the RTL of commit
+caccf37 on a loaded machine, while ``rst_ni`` was still a false path. It
+went through floorplan, placement (global placement alone took 27 minutes),
+clock tree and global routing. The global route report at the slow corner
+gives:
 
 .. list-table::
    :header-rows: 1
@@ -1477,6 +1699,7 @@ report at the slow corner gives:
 
 Detailed routing had reached 20 % of its first pass with no violation when
 we stopped it, because it already held 10.5 GB and the machine was needed
-for the test suite. So no unit has routed wires yet, and there are no hold,
-DRC or fast-corner figures. The flow keeps each stage's database, so the run
-can go on from global routing.
+for the test suite, so this unit has no hold, recovery, removal, DRC or
+fast-corner figures. A second run with two cores reached detailed routing
+again and was stopped by the kernel at 15 GB while test builds ran beside
+it.

@@ -103,8 +103,9 @@ builds, `make elab` has Yosys read the whole design and check for latches,
 loops and bad drivers, `make formal` runs the SymbiYosys proofs of
 `dv/formal`, `make test` builds and runs every unit testbench and top-level
 test with assertions on and random initial state, and `make mutants` runs the
-planted faults of `dv/mutants`. `make synth` synthesizes the whole switch and
-`make pnr UNIT=<module>` lays out one unit (`doc/timing.rst`), and
+planted faults of `dv/mutants`. `make synth` synthesizes the whole switch,
+`make pnr UNIT=<module>` lays out one unit and runs the netlist test on its
+synthesized netlist (`doc/timing.rst`), and
 `make boundary` checks that every signal between units leaves or enters a
 flop. `make coverage`
 builds the suite again with line coverage and the testbench's covergroups,
@@ -156,13 +157,21 @@ with burst reads (140 ps, commit 994e03d), and the receive adapter (991 ps)
 did on earlier RTL (`make synth-unit`). The queue manager now takes an
 accepted copy into its counts one cycle late, which took it from 712 ps short
 to 825 ps of slack. The whole switch was linked by `make synth` but not timed.
+`make pnr UNIT=bj_rx_gearbox` routed the management receive gearbox with no
+DRC error and no negative setup, hold, recovery or removal slack at either
+corner (least slack: removal, 60.9 ps at the slow corner), and its netlist
+passed the netlist test. `make pnr UNIT=bj_tx_cbs` routed the shaper, whose
+976 reset flops need a reset tree, with no DRC error and 2,016.3 ps of
+recovery and 48.8 ps of removal slack at the slow corner, and then failed
+because the shaper has no netlist test.
 
 ## Layout
 
 `rtl/` holds one module per file with a `.f` list per unit and
 `rtl/bj_tsn_switch.f` for the whole core. `dv/unit/` has the unit testbenches,
 `dv/tb/` the top-level testbench and reference model, `dv/tests/` the tests and
-the scapy-made frame files, and `dv/mutants/` the planted-fault table. The C
+the scapy-made frame files, `dv/netlist/` the netlist test, and `dv/mutants/`
+the planted-fault table. The C
 register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 `interface.rst` (the specification) and `design.rst`.
 
@@ -269,12 +278,23 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   filtering (`pol_req_i` to `pol_hold_o`), and the top level holds the
   management gearboxes, the AND of the units' init flags and the OR of the
   table responses.
-- Layout: no unit has been routed to the end. `make pnr UNIT=bj_rx_adapter`
-  went through placement, clock tree and global routing with 205.7 ps of
-  setup slack at the slow corner, and detailed routing was not finished.
-  A second run with two cores on the same unit's RTL reached detailed
-  routing again and was stopped by the kernel for lack of memory, at 15 GB,
-  during its first iteration, while test builds ran beside it.
+- Layout: only two small blocks have been routed to the end, the
+  management receive gearbox (`bj_rx_gearbox`, 1,835 cells) and the shaper
+  (`bj_tx_cbs`, 15,841 cells). No large unit has. `make pnr
+  UNIT=bj_rx_adapter` went through placement, clock tree and global routing
+  with 205.7 ps of setup slack at the slow corner while `rst_ni` was still a
+  false path, and detailed routing was not finished. A second run with two
+  cores on the same unit's RTL reached detailed routing again and was
+  stopped by the kernel for lack of memory, at 15 GB, during its first
+  iteration, while test builds ran beside it.
+- Netlist test: `make pnr` runs it, and it is built for `bj_rx_gearbox` at
+  full size only (`dv/netlist/units.txt`). For every other unit, and for any
+  `REDUCED=1` build, `make pnr` fails at the netlist test, because no other
+  unit has a reset harness or a line in that file and the top-level
+  testbench is built at full size. The receive adapters and transmit ports
+  are instantiated nine times with a `PORT` parameter, and a unit whose RAMs
+  map to fakeram macros would also need models of those macros under
+  `dv/netlist/`.
 - Proofs: `make formal` proves the queue manager's answers, tail drops and
   frame counts, selection across sides, length-aware gating, the header
   arbiter's express bound of 13 cycles, the bank wheel (`bank_wheel`: every
