@@ -66,7 +66,12 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan and placement, for the placement trial and make pnr
+# Floorplan and placement, for the placement trial and make pnr. The
+# transmit gearbox has 642 pins on about 660 cells, so its core is sized for
+# its pins.
+ifeq ($(UNIT),bj_tx_gearbox)
+export CORE_UTILIZATION ?= 25
+endif
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
