@@ -1549,10 +1549,47 @@ placement and after the clock tree:
 Removal loses 72 to 137 ps at the clock tree, because the tree delays the
 capture clock while the reset path stays as placed.
 
+Management transmit gearbox
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bj_tx_gearbox`` has only three flops, all cleared by reset, but 642 pins
+on 659 cells. At 40 % utilization its die had too little edge for the pins
+(``PPL-0024``), so ``syn/config.mk`` gives it 25 %. ``make pnr
+UNIT=bj_tx_gearbox`` took 3 minutes, peaked at 1.2 GB, routed with no DRC
+error and passed the netlist test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Cells
+     - Area (um2)
+     - Setup WNS
+     - Hold WNS
+     - Recovery WNS
+     - Removal WNS
+     - Skew
+   * - WC
+     - 1,360
+     - 108.5
+     - 1,030.8
+     - 94.0
+     - 2,392.3
+     - 94.0
+     - 1.1
+   * - BC
+     - 1,360
+     - 108.5
+     - 1,305.1
+     - 57.4
+     - 2,369.2
+     - 120.1
+     - 1.1
+
 Shaper
 ~~~~~~
 
-The gearbox's reset net needs a single buffer, so we also laid out a block
+The gearboxes' reset nets need at most one buffer, so we also laid out a block
 with a real reset tree: the credit-based shaper ``bj_tx_cbs`` (13,291 cells
 in synthesis, 976 of them flops that clear asynchronously), with
 ``make pnr UNIT=bj_tx_cbs`` at two cores. The flow took 22 minutes, peaked at
@@ -1660,14 +1697,22 @@ machine.
      - ``mgmt_tready_o``, ``rx_valid_o`` (both sides)
      - ``unicast_all`` (seed 5), in which the management port sends 24
        frames through the gearbox
-     - Both pass (``make netlist-test UNIT=bj_rx_gearbox``), the top-level
-       test with 127,882 checks
+     - Both pass (``make pnr UNIT=bj_rx_gearbox``), the top-level test
+       with 127,882 checks
+   * - ``bj_tx_gearbox``
+     - ``tx_ready_o`` (both sides), ``mgmt_tvalid_o``, ``mgmt_tlast_o``
+     - ``unicast_all`` (seed 5), in which every network port sends 3
+       frames through the gearbox to the management port
+     - Both pass (``make pnr UNIT=bj_tx_gearbox``), the top-level test
+       with 127,882 checks
 
-The beat and sideband outputs of the gearbox are data, qualified by
-``rx_valid_o``, and are not checked from X. We checked by hand that both
-parts can fail on a faulted copy of the netlist. With the clear pin of the
-``out_valid_q`` flop tied high, the reset harness reports ``rx_valid_o``
-unknown in every reset cycle. With bit 5 of the output beat register
+The beat, data and sideband outputs of the gearboxes are qualified by their
+valid and are not checked from X. We checked by hand that both parts can
+fail on a faulted copy of a netlist. With the clear pin of the receive
+gearbox's ``out_valid_q`` flop tied high, its reset harness reports
+``rx_valid_o`` unknown in every reset cycle, and with that of the transmit
+gearbox's ``locked_q`` tied high, ``mgmt_tlast_o`` stays unknown and 18
+halves leave instead of 2. With bit 5 of the receive gearbox's output beat register
 inverted, ``unicast_all`` fails at its final check, with frames that never
 left egress 0.
 

@@ -160,10 +160,11 @@ to 825 ps of slack. The whole switch was linked by `make synth` but not timed.
 `make pnr UNIT=bj_rx_gearbox` routed the management receive gearbox with no
 DRC error and no negative setup, hold, recovery or removal slack at either
 corner (least slack: removal, 60.9 ps at the slow corner), and its netlist
-passed the netlist test. `make pnr UNIT=bj_tx_cbs` routed the shaper, whose
-976 reset flops need a reset tree, with no DRC error and 2,016.3 ps of
-recovery and 48.8 ps of removal slack at the slow corner, and then failed
-because the shaper has no netlist test.
+passed the netlist test, as did the transmit gearbox (`make pnr
+UNIT=bj_tx_gearbox`). `make pnr UNIT=bj_tx_cbs` routed the shaper, whose 976
+reset flops need a reset tree, with no DRC error and 2,016.3 ps of recovery
+and 48.8 ps of removal slack at the slow corner, and then failed because the
+shaper has no netlist test.
 
 ## Layout
 
@@ -278,23 +279,23 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   filtering (`pol_req_i` to `pol_hold_o`), and the top level holds the
   management gearboxes, the AND of the units' init flags and the OR of the
   table responses.
-- Layout: only two small blocks have been routed to the end, the
-  management receive gearbox (`bj_rx_gearbox`, 1,835 cells) and the shaper
-  (`bj_tx_cbs`, 15,841 cells). No large unit has. `make pnr
-  UNIT=bj_rx_adapter` went through placement, clock tree and global routing
-  with 205.7 ps of setup slack at the slow corner while `rst_ni` was still a
-  false path, and detailed routing was not finished. A second run with two
-  cores on the same unit's RTL reached detailed routing again and was
-  stopped by the kernel for lack of memory, at 15 GB, during its first
-  iteration, while test builds ran beside it.
-- Netlist test: `make pnr` runs it, and it is built for `bj_rx_gearbox` at
-  full size only (`dv/netlist/units.txt`). For every other unit, and for any
-  `REDUCED=1` build, `make pnr` fails at the netlist test, because no other
-  unit has a reset harness or a line in that file and the top-level
-  testbench is built at full size. The receive adapters and transmit ports
-  are instantiated nine times with a `PORT` parameter, and a unit whose RAMs
-  map to fakeram macros would also need models of those macros under
-  `dv/netlist/`.
+- Layout: with the reset timed, three small blocks have been routed to the
+  end, the management gearboxes (`bj_rx_gearbox` and `bj_tx_gearbox`, 1,835
+  and 1,360 cells) and the shaper (`bj_tx_cbs`, 15,841 cells). No large unit
+  has. `make pnr UNIT=bj_rx_adapter` went through placement, clock tree and
+  global routing with 205.7 ps of setup slack at the slow corner while
+  `rst_ni` was still a false path, and detailed routing was not finished. A
+  second run with two cores on the same unit's RTL reached detailed routing
+  again and was stopped by the kernel for lack of memory, at 15 GB, during
+  its first iteration, while test builds ran beside it.
+- Netlist test: `make pnr` runs it, and it is built for the two management
+  gearboxes at full size only (`dv/netlist/units.txt`). For every other
+  unit, and for any `REDUCED=1` build, `make pnr` fails at the netlist test,
+  because no other unit has a reset harness or a line in that file and the
+  top-level testbench is built at full size. The receive adapters and
+  transmit ports are instantiated nine times with a `PORT` parameter, and a
+  unit whose RAMs map to fakeram macros would also need models of those
+  macros under `dv/netlist/`.
 - Proofs: `make formal` proves the queue manager's answers, tail drops and
   frame counts, selection across sides, length-aware gating, the header
   arbiter's express bound of 13 cycles, the bank wheel (`bank_wheel`: every
