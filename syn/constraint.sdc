@@ -9,7 +9,8 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 # Every port except the clock sees a neighbour's register through a quarter
 # of the period. The reset comes from the synchronizer flop in front of the
 # core, so its release is timed like any other input, as recovery and
-# removal at the asynchronous clear pins.
+# removal at the asynchronous clear pins. Floorplan switches those checks
+# off in syn/preplace.tcl, before the reset net is buffered.
 set inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {$clk_period * $io_max_fraction}] -clock clk_i $inputs
 set_input_delay -min [expr {$clk_period * $io_min_fraction}] -clock clk_i $inputs
