@@ -1,11 +1,12 @@
 // Transmit adapter of one port. The staging block pops up to two heads per
 // class and keeps their first cells, and each side has its own reader,
 // fetcher and editor. A side is busy from the cycle its frame is selected
-// until the last beat is taken, but it opens for the next selection once only
-// that last beat is left in the output register. A side keeps the first beat
-// of a frame back while selection blocks it (closed gate, hold). On a network
-// port the express side also has a cut-through reader, which shares the
-// side's read stream and feeds the editor in place of the fetcher.
+// until the last beat is taken. A network port's side opens for the next
+// selection in the cycle its last beat is taken, and port 8's side as soon as
+// only that last beat is left in the output register. A side keeps the first
+// beat of a frame back while selection blocks it (closed gate, hold). On a
+// network port the express side also has a cut-through reader, which shares
+// the side's read stream and feeds the editor in place of the fetcher.
 
 `include "bj_assert.svh"
 
@@ -319,7 +320,21 @@ module bj_tx_adapter
     assign ed_ready[s] = tx_ready_i[s] && !offer_block[s];
     assign tx_first_o[s] = tx_valid_o[s] && !mac_open_q[s] && !mac_shown_q[s];
 
-    assign open_o[s] = !busy_q[s] || tail[s];
+    // A network port's next frame is selected no earlier than the handshake
+    // of the last beat before it, so its first beat follows the selection by
+    // the 4 cycles that length-aware gating allows for, whatever the MAC's
+    // pace. After a frame of one beat, which is also its first and may be
+    // blocked, the side waits until it is idle. Port 8 has no gates, and its
+    // host takes a beat in two cycles, so there the next frame is selected
+    // while the last beat still waits.
+    if (PORT == MGMT_PORT) begin : g_open_tail
+      assign open_o[s] = !busy_q[s] || tail[s];
+    end else begin : g_open_last
+      assign open_o[s] = !busy_q[s] || (tail[s] && mac_open_q[s] && tx_ready_i[s]);
+
+      `BJ_ASSERT(AdapterStartAfterLast,
+                 start_i[s] && busy_q[s] |-> tx_valid_o[s] && tx_ready_i[s] && tx_beat_o[s].last)
+    end
 
     `BJ_ASSERT(AdapterStartOpen, start_i[s] |-> open_o[s])
     `BJ_ASSERT(AdapterTailBusy, tail[s] |-> busy_q[s])

@@ -1,9 +1,9 @@
 // Transmission selection of one port. Each side picks the highest class whose
 // front entry is staged, mapped to that side, open at its gate and allowed by
-// the shaper and length-aware gating, and only while the side is open, which
-// is idle or down to the last beat of its frame. The preemptable side also
-// waits out the hold request. While preemption is inactive the two sides take
-// turns as one transmitter, express first. A selected frame's first beat is
+// the shaper and length-aware gating, and only while the adapter shows the side
+// open. The preemptable side also waits out the hold request. While preemption
+// is inactive the two sides take turns as one transmitter, and the preemptable
+// side yields to every ready express class. A selected frame's first beat is
 // checked again at the MAC, where it waits while its gate is closed, while a
 // hold is requested (preemptable side) or while length-aware gating applies
 // and it did not fit at selection.
@@ -44,6 +44,7 @@ module bj_tx_select
   logic active_q;
   logic hold_req;
   logic [NUM_SIDES-1:0][NUM_CLASSES-1:0] eligible;
+  logic [NUM_CLASSES-1:0] exp_ready;
   logic [NUM_SIDES-1:0] side_open;
   logic [NUM_SIDES-1:0] lag_off;
   logic [NUM_SIDES-1:0] fit_q;
@@ -81,9 +82,20 @@ module bj_tx_select
     end
   end
 
+  // Express classes ready in every respect the other side can't change
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      exp_ready[c] = init_done_i && staged_i[c] && gate_open_i[c] && fresh_i[c]
+          && credit_ok_i[c] && fit_i[c] && !preempt_i[c];
+    end
+  end
+
+  // While the port is one transmitter the preemptable side yields to any
+  // ready express class, including one that waits only for the preemptable
+  // frame in flight. Otherwise a preemptable side that selects on its own last
+  // beat stays in flight and keeps the express side out for its whole backlog.
   assign side_open[SIDE_EXP] = open_i[SIDE_EXP];
-  assign side_open[SIDE_PRE] = open_i[SIDE_PRE] && !hold_req
-      && (active_q || !(|eligible[SIDE_EXP]));
+  assign side_open[SIDE_PRE] = open_i[SIDE_PRE] && !hold_req && (active_q || !(|exp_ready));
 
   // Strict priority, class 7 first
   always_comb begin
@@ -131,6 +143,7 @@ module bj_tx_select
     `BJ_ASSERT(SelStartFits, start_o[s] && !lag_off[s] |-> fit_i[start_class_o[s]])
     `BJ_ASSERT(SelAloneWhenInactive, start_o[s] && !active_q |-> !flight_i[1-s])
   end
+  `BJ_ASSERT(SelPreYieldsWhenInactive, start_o[SIDE_PRE] && !active_q |-> exp_ready == '0)
   `BJ_ASSERT(
       SelStartsDiffer,
       !(start_o[SIDE_EXP] && start_o[SIDE_PRE] && start_class_o[SIDE_EXP] == start_class_o[SIDE_PRE]))
