@@ -103,6 +103,11 @@ module tb_tx_port
   bit bounded_grant = 1'b0;
   bit worst_grant = 1'b0;
   bit line_sink = 1'b0;
+  // A wire sink at the port speed takes a beat only once the wire has sent
+  // every octet before it, preamble and gap included
+  bit wire_sink = 1'b0;
+  real wire_bits_per_cycle = BitsPerCycle;
+  real wire_debt[NUM_SIDES];
   int wheel = 0;
   logic [NUM_BANKS-1:0] spare_q;
   logic spare_pre_q;
@@ -119,6 +124,19 @@ module tb_tx_port
   int bcast_pct = 10;
   int yellow_pct = 0;
   int yellow_marked = 0;
+
+  // Gate windows of one class, in cycles, for length-aware gating at the wire
+  bit window_run = 1'b0;
+  int window_class = 0;
+  int window_open_min = 0;
+  int window_open_max = 0;
+  int window_closed_min = 0;
+  int window_closed_max = 0;
+  int window_close = 0;
+  int window_reopen = 0;
+  int window_starts = 0;
+  int window_worst_slack = 1 << 30;
+  int gb_class_log[$];
 
   // Starts per class, for rates and gaps
   int class_start_cycle[NUM_CLASSES][$];
@@ -721,6 +739,17 @@ module tb_tx_port
           class_start_bits[cls].push_back((f.sent.size() + 20) * 8);
           if (DutPort != MGMT_PORT && f.desc.ts_req)
             ts_expect.push_back('{cycle, f.desc.ts_tag, {tb_time.sec, tb_time.ns}});
+          if (window_run && cls == window_class) begin
+            automatic int w = wire_ns(f.sent.size(), cfg.speed);
+            automatic int slack = (window_close_shown - window_shown) * 3125 - w * 1000;
+            if (!gate.open[cls]) $fatal(1, "class %0d started with its gate closed", cls);
+            if (slack < 0)
+              $fatal(1, "class %0d frame of %0d octets (%0d ns) offered %0d ps too late for its close",
+                     cls, f.sent.size(), w, -slack);
+            if (slack < window_worst_slack) window_worst_slack = slack;
+            window_starts++;
+            checks++;
+          end
           if (one_tx_check && !preempt_active) begin
             if (started[1-s]) $fatal(1, "side %0d started beside the other side's frame", s);
             if (cycle - last_end[1-s] < 5)
@@ -878,6 +907,7 @@ module tb_tx_port
           if (side == SIDE_PRE && gb_both) $fatal(1, "gearbox took the preemptable side first");
           if (gb_sb != frames[gb_list[side][0]].sb) $fatal(1, "gearbox sideband wrong");
           if (mgmt_tuser != frames[gb_list[side][0]].err) $fatal(1, "gearbox tuser wrong");
+          gb_class_log.push_back(frames[gb_list[side][0]].cls);
           void'(gb_list[side].pop_front());
           gb_in_frame = 1'b0;
           gb_frames++;
@@ -912,7 +942,17 @@ module tb_tx_port
       end
 
       // A line-rate MAC takes a beat whenever it has earned one
-      if (line_sink) begin
+      if (wire_sink) begin
+        if (tx_valid[s] && tx_ready[s]) begin
+          automatic int n = 0;
+          for (int i = 0; i < KEEP_W; i++) n += int'(tx_beat[s].keep[i]);
+          wire_debt[s] += real'(n * 8);
+          if (tx_beat[s].last) wire_debt[s] += 20.0 * 8.0;
+        end
+        wire_debt[s] -= wire_bits_per_cycle;
+        if (wire_debt[s] < 0.0) wire_debt[s] = 0.0;
+        sink_ready[s] <= wire_debt[s] <= 0.0;
+      end else if (line_sink) begin
         if (tx_valid[s] && tx_ready[s]) sink_credit[s] -= 1.0;
         sink_credit[s] += BitsPerCycle / 128.0;
         if (pos[s] == 0 && sink_credit[s] > 1.0) sink_credit[s] = 1.0;
@@ -1004,6 +1044,31 @@ module tb_tx_port
       checks++;
     end
   endtask
+
+  // Gate windows of the window class: open, then closed. A gate value set
+  // at an edge holds for window cycle window_now, and ttc is the time to the
+  // close in whole ns at 3.125 ns a cycle.
+  int window_now = 0;
+  int window_shown = 0;
+  int window_close_shown = 0;
+  always @(posedge clk) begin
+    window_now++;
+    if (window_run) begin
+      if (window_now >= window_reopen) begin
+        window_close = window_now + $urandom_range(window_open_max, window_open_min);
+        window_reopen = window_close + $urandom_range(window_closed_max, window_closed_min);
+      end
+      if (window_now < window_close) begin
+        gate.open[window_class] <= 1'b1;
+        gate.ttc[window_class] <= TTC_W'((window_close - window_now) * 3125 / 1000);
+      end else begin
+        gate.open[window_class] <= 1'b0;
+        gate.ttc[window_class] <= '0;
+      end
+    end
+    window_shown <= window_now;
+    window_close_shown <= window_close;
+  end
 
   // Time counter model, 3 ns a cycle
   always @(posedge clk) begin
@@ -1200,6 +1265,7 @@ module tb_tx_port
 
     gearbox_both();
     gearbox_both();
+    mgmt_order_case();
 
     // Yellow frames of every kind and edit, one at a time, across beat ends
     yellow_pct = 100;
@@ -1229,6 +1295,38 @@ module tb_tx_port
     foreach (delay_hist[d]) if (delay_hist[d] != 0) $display("  delay %0d: %0d", d, delay_hist[d]);
     if (stats_checked != frames_done) $fatal(1, "%0d transmit records for %0d frames", stats_checked,
                                              frames_done);
+  endtask
+
+  // Port 8 as one transmitter with the host stalled: after the frame on
+  // offer, the express classes 3 to 0 go before the rest of the preemptable
+  // backlog
+  task automatic mgmt_order_case();
+    int mark = gb_class_log.size();
+    int first;
+    int want[$];
+    preempt_active <= 1'b0;
+    cfg.preempt <= 8'hF0;
+    mgmt_ready_pct = 0;
+    wait_cycles(4);
+    for (int c = 7; c >= 4; c--) enqueue(c, 0, $urandom_range(300, 64), EDIT_KEEP);
+    wait_cycles(200);
+    for (int c = 3; c >= 0; c--) enqueue(c, 0, $urandom_range(300, 64), EDIT_KEEP);
+    wait_cycles(2800);
+    mgmt_ready_pct = 100;
+    wait_idle();
+    if (gb_class_log.size() != mark + NUM_CLASSES) $fatal(1, "host order run lost frames");
+    first = gb_class_log[mark];
+    if (first < 4) $fatal(1, "host order run began with express class %0d", first);
+    want = '{first, 3, 2, 1, 0};
+    for (int c = 7; c >= 4; c--) if (c != first) want.push_back(c);
+    foreach (want[i]) begin
+      if (gb_class_log[mark+i] != want[i])
+        $fatal(1, "host frame %0d is class %0d, want %0d", i, gb_class_log[mark+i], want[i]);
+      checks++;
+    end
+    preempt_active <= 1'b1;
+    mgmt_ready_pct = 75;
+    wait_cycles(4);
   endtask
 
   task automatic gate_default();
@@ -1500,9 +1598,80 @@ module tb_tx_port
     checks++;
   endtask
 
+  function automatic real wire_rate(bj_speed_e speed);
+    case (speed)
+      SPEED_1G:  return 3.125;
+      SPEED_2G5: return 7.8125;
+      SPEED_10G: return 31.25;
+      default:   return BitsPerCycle;
+    endcase
+  endfunction
+
+  task automatic start_wire_sink(bj_speed_e speed);
+    cfg.speed <= speed;
+    wire_bits_per_cycle = wire_rate(speed);
+    foreach (wire_debt[s]) wire_debt[s] = 0.0;
+    wire_sink = 1'b1;
+    wait_cycles(4);
+  endtask
+
+  task automatic stop_wire_sink();
+    wire_sink = 1'b0;
+    cfg.speed <= SPEED_25G;
+    wait_cycles(4);
+  endtask
+
+  // Back-to-back frames of 64 to 120 octets into gate windows of 1,500 to
+  // 2,500 ns, closed for 500 to 1,000 ns, behind a MAC at the wire rate.
+  // Every first beat must leave its frame's wire time before the close.
+  task automatic window_case(int cls, bj_speed_e speed, int count);
+    start_wire_sink(speed);
+    window_class = cls;
+    window_open_min = 480;
+    window_open_max = 800;
+    window_closed_min = 160;
+    window_closed_max = 320;
+    window_starts = 0;
+    window_worst_slack = 1 << 30;
+    window_run = 1'b1;
+    while (window_starts < count) begin
+      if (queue[cls].size() < 2) enqueue(cls, 0, $urandom_range(120, 64), EDIT_KEEP);
+      @(posedge clk);
+    end
+    window_run = 1'b0;
+    gate_default();
+    wait_idle();
+    stop_wire_sink();
+    $display("%s: class %0d at speed %0d, %0d starts in gate windows, least slack %0d ps", TbName,
+             cls, speed, count, window_worst_slack);
+  endtask
+
+  // Preemption inactive at 10 Gb/s: an express frame that arrives behind a
+  // backlog of long preemptable frames goes next, after the frame in flight
+  task automatic inactive_backlog_case();
+    int pre_mark;
+    int exp_mark;
+    int pre_at;
+    start_wire_sink(SPEED_10G);
+    pre_mark = start_log[SIDE_PRE].size();
+    exp_mark = start_log[SIDE_EXP].size();
+    for (int i = 0; i < 12; i++) enqueue(4 + i % 4, 0, $urandom_range(1500, 1300), EDIT_KEEP);
+    while (start_log[SIDE_PRE].size() < pre_mark + 2) @(posedge clk);
+    enqueue($urandom_range(3, 1), 0, $urandom_range(300, 64), EDIT_KEEP);
+    pre_at = start_log[SIDE_PRE].size();
+    while (start_log[SIDE_EXP].size() == exp_mark) @(posedge clk);
+    if (start_log[SIDE_PRE].size() != pre_at)
+      $fatal(1, "express frame started behind %0d more preemptable frames",
+             start_log[SIDE_PRE].size() - pre_at);
+    wait_idle();
+    stop_wire_sink();
+    checks++;
+  endtask
+
   task automatic schedule_tests();
     int exp_mark;
     int pre_mark;
+    bj_speed_e window_speeds[3] = '{SPEED_1G, SPEED_2G5, SPEED_10G};
     ts_req_pct = 30;
     spare_pct = 70;
     sink_ready_pct = 75;
@@ -1557,6 +1726,17 @@ module tb_tx_port
     cfg.cbs_enable <= '0;
     bounded_grant = 1'b0;
     cfg.speed <= SPEED_25G;
+
+    // Length-aware gating at the MAC's pace: express frames with preemption
+    // active, preemptable ones with it inactive
+    foreach (window_speeds[i]) window_case(1, window_speeds[i], 80);
+    preempt_active <= 1'b0;
+    wait_cycles(4);
+    foreach (window_speeds[i]) window_case(5, window_speeds[i], 80);
+    inactive_backlog_case();
+    preempt_active <= 1'b1;
+    wait_cycles(4);
+
     read_bounds();
 
     if (ts_checked == 0) $fatal(1, "no egress timestamp checked");
