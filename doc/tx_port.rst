@@ -11,9 +11,10 @@ and, for each side, a cell reader (``bj_tx_reader``), a row fetcher and beat
 slicer (``bj_tx_fetch``) and an editor (``bj_tx_editor``). Each side carries
 one frame at a time. It is busy from the cycle its frame is selected until
 the last beat has been taken and every raw beat of the frame has been used.
-The next frame of a side can be selected a little earlier, as soon as only
-the last beat of the current frame is left (see below). Port 8 drives
-``bj_tx_gearbox`` instead of a MAC.
+The next frame of a side can be selected a little earlier, in the cycle the
+last beat of the current frame is taken, and on port 8 as soon as only that
+last beat is left (see below). Port 8 drives ``bj_tx_gearbox`` instead of a
+MAC.
 
 We pop queue heads into the adapter ahead of time. Each class has two
 entries in the staging block, and a head goes into a free entry as soon as
@@ -30,13 +31,33 @@ preemptable side otherwise. In every cycle each side looks for the highest
 class whose front entry (its oldest popped head) has its first cells staged,
 that belongs to the side, has its gate open, passes the shaper and
 length-aware gating and is not still in progress on the other side. The side
-must be open, and the preemptable side must also see ``hold_req_o`` low. A side is open when it is idle, or when its
-frame has used up every raw beat and only the last beat is left, in the
-editor's output register. Since the side of a class is read only at
-selection, a status change takes effect at the class's next frame, and the
-frame in progress finishes where it started. The check against the other side
-keeps a class in order when its status changes while one of its frames is
-still being sent. It also covers the last beat of a frame left behind by an
+must be open, and the preemptable side must also see ``hold_req_o`` low.
+
+A side is open when it is idle, or when its frame has used up every raw beat,
+only the last beat is left in the editor's output register and the MAC takes
+it in this cycle (``tail``, ``mac_open_q`` and ``tx_ready_i``). A frame of one
+beat, whose beat is also a first beat that selection may block, opens the
+side only once it is idle. The first beat of the next
+frame then follows its selection by 4 cycles, unless a closed gate or a hold
+keeps it back, however long the MAC held the last beat before. That is the
+time length-aware gating allows for. A MAC at the line rate can hold a last
+beat for up to 41 cycles (128 ns) at 1 Gb/s and 16.4 cycles at 2.5 Gb/s, far
+more than the check keeps to spare, so a selection made while the last beat
+waits could not rely on its check. With the MAC ready, the cycle the last
+beat is taken is also the cycle it reaches the output register, so the time
+from frame to frame at 25 Gb/s is the same as if the side opened on the last
+beat alone.
+
+Port 8 opens a side as soon as only the last beat is left, whether or not
+the host takes it. Its host takes a 128-bit beat in two cycles through the
+gearbox, so waiting for the handshake would cost a cycle per frame, and its
+gates are always open with no close ahead, so there is no time to close to
+go stale.
+
+Since the side of a class is read only at selection, a status change takes
+effect at the class's next frame, and the frame in progress finishes where it
+started. The check against the other side keeps a class in order when its
+status changes while one of its frames is still being sent. It also covers the last beat of a frame left behind by an
 early start (``prev`` below).
 
 Strict priority holds at every frame start. A lower class that was staged
@@ -99,7 +120,10 @@ A blocked frame stays selected and in flight until its first beat goes, so
 a closed gate keeps it back until the gate opens again. With preemption
 inactive the other side waits as well. For a frame that passed length-aware
 gating this does not happen with a regular schedule, because the fit keeps
-32 ns in hand, about 10 cycles against the 4 to the first beat. It happens
+32 ns in hand, 21.9 ns for the 3 cycles of the check and the 4 from
+selection to the first beat with 10.1 ns to spare, and on a network port the
+first beat always comes 4 cycles after the selection unless something blocks
+it. It happens
 when a hold or a status change keeps a preemptable frame past its gate's
 close, and when a list swap or a time step moves a close forward. A frame
 kept back by a hold is therefore offered in the cycle the hold falls only if
@@ -108,8 +132,17 @@ its gate is open then.
 While the registered ``preempt_active_i`` is low, a side selects only when the
 other side has nothing in flight. In flight (``flight_q`` in the adapter)
 runs from the selection to the handshake of the frame's own last beat. The
-preemptable side also yields when any express class is eligible in the same
-cycle, so the two never select together.
+preemptable side also yields while any express class is ready in every
+respect that does not depend on the preemptable side (``exp_ready`` in
+``bj_tx_select``: staged, gate open, fresh, credit and fit). That includes an
+express class that waits only because the preemptable frame is still in
+flight. A side selects its next frame in the cycle its own last beat is
+taken, so without this rule the preemptable side would stay in flight from
+one frame to the next, and an express frame would wait for the whole
+preemptable backlog. So the two sides never select together, and an express
+frame goes at the first frame boundary after it is ready. The express side
+does not yield, since express frames go first. Port 8 always runs this way,
+because its ``preempt_active_i`` is tied low.
 
 Length-aware gating
 -------------------
@@ -218,11 +251,13 @@ Selection and adapter talk over these signals:
      - Side carries a frame, and its class
    * - ``open[side]``
      - adapter
-     - Side idle, or down to the last beat of its frame
+     - Side idle, or its last beat taken in this cycle (port 8: down to the
+       last beat of its frame)
    * - ``prev[side]``, ``prev_class[side]``
      - adapter
      - Output register still holds the last beat of the frame before, and
-       that frame's class
+       that frame's class (port 8 only, since a network port's side opens
+       with that beat's handshake)
    * - ``exp_pending``
      - adapter
      - Express frame selected whose first beat is not yet offered, and no
@@ -231,7 +266,7 @@ Selection and adapter talk over these signals:
 ``exp_eligible_o`` is the OR of ``exp_pending`` and the express side's
 eligible classes while the side is idle, so it stays high from eligibility
 until the first beat is offered. A frame selected early, on the last beat of
-the frame before, becomes eligible in the cycle that beat leaves.
+the frame before, becomes eligible in the cycle after that beat's handshake.
 
 Prefetch and staging
 --------------------
@@ -463,16 +498,18 @@ pulses in that cycle. For an express frame that becomes eligible in cycle 0:
      - ``tvalid`` with the first beat, ``tx_first``
 
 The delay is 4 cycles whatever the preemptable side is doing, because the
-express side has its own read stream, fetcher, editor and staging RAM copy. A frame selected early is offered 1 or 2 cycles after it
-becomes eligible.
+express side has its own read stream, fetcher, editor and staging RAM copy.
+A frame selected early is offered 3 cycles after it becomes eligible, and on
+port 8 1 or 2 cycles after.
 
-Back-to-back frames of a side are 3 idle cycles apart. The next frame is
-selected in the cycle the last beat of the current one reaches the output
-register, when the fetcher, the reader and the shaping stage are already
-idle, and its first beat follows 4 cycles later. The editor notes when the
-last beat of the frame before is still waiting in the output register at the
-start (``prev``), so that beat does not end the new frame. With the next frame
-already staged this gap is all that separates them. The 25 Gb/s wire time of a frame of
+Back-to-back frames of a side are 3 idle cycles apart with the MAC ready.
+The next frame is selected in the cycle the last beat of the current one
+reaches the output register and is taken, when the fetcher, the reader and
+the shaping stage are already idle, and its first beat follows 4 cycles
+later. On port 8 the editor notes when the last beat of the frame before is
+still waiting in the output register at the start (``prev``), so that beat
+does not end the new frame. With the next frame already staged this gap is
+all that separates them. The 25 Gb/s wire time of a frame of
 ``L`` octets is ``(L + 20) * 8 / 78.125`` cycles, counting preamble and
 inter-frame gap:
 
@@ -496,7 +533,9 @@ inter-frame gap:
      - 39.10
 
 These figures hold with queue heads refilled 3 cycles after a pop and bank
-grants 0 to 2 cycles late, on either side.
+grants 0 to 2 cycles late, on either side, and a MAC that is ready for the
+last beat when it reaches the output register. A MAC that holds the last beat
+moves the next selection by as many cycles.
 
 Cut-through
 -----------
@@ -599,8 +638,10 @@ assertions for no preemptable start while ``hold_req_o`` is high, starts only
 of a staged front entry of the side's own class with its gate open, its
 credit not negative and, where it applies, its length check passed, never two
 selections or a selection beside a frame in flight while preemption is
-inactive, pops only into a free entry, held entries filling the front first,
-staged writes and fetches only to held or locked entries, bounds on staged
+inactive, no preemptable selection beside a ready express class while
+preemption is inactive, no selection on a network port's busy side before
+its last beat's handshake, pops only into a free entry, held entries filling
+the front first, staged writes and fetches only to held or locked entries, bounds on staged
 rows, reads in flight and FIFO fill, responses arriving exactly when expected,
 the last-flagged row being the frame's last cell, no fit while the gate was
 closed, credit that never grows while the gate is closed, and no timestamp
@@ -638,7 +679,12 @@ cycle.
 
 On port 8 the bench runs 241 back-to-back frames of one class on each side
 for 64, 65 and 128 octets and IMIX, with the sink always ready, and fails when
-the average time between frame starts exceeds the wire time above.
+the average time between frame starts exceeds the wire time above. With
+preemption inactive it then queues one frame of each preemptable class, lets
+the first go on offer to a stalled host, queues one frame of each express
+class and releases the host after 3,000 cycles. The frames must leave in the
+order of the frame on offer, classes 3, 2, 1 and 0, and the other
+preemptable classes from the highest.
 
 On port 0 it runs these cases:
 
@@ -664,6 +710,17 @@ On port 0 it runs these cases:
    * - Random traffic with preemption inactive
      - A side's first beat never while the other side has a frame out, and at
        least 5 cycles after the other side's last beat
+   * - 80 back-to-back frames of 64 to 120 octets at 1, 2.5 and 10 Gb/s into
+       gate windows open for 480 to 800 cycles and closed for 160 to 320,
+       behind a MAC that takes a beat only once the wire has sent every octet
+       before it, on the express side with preemption active and on the
+       preemptable side with it inactive
+     - Every first beat offered with its gate open, and its time plus the
+       frame's wire time no later than the close
+   * - Twelve preemptable frames of 1,300 to 1,500 octets at 10 Gb/s with
+       preemption inactive, and an express frame of 64 to 300 octets queued
+       once the second has started
+     - No further preemptable frame starts before the express frame
    * - Shaper order with classes 3, 2 (shaped at 1 %) and 1
      - Order 3, 2, 1, 1, 2 after a stalled class 0 frame
    * - Two 300-octet frames at 1,250,000 kb/s after an empty queue, after a
