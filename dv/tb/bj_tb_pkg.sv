@@ -1422,6 +1422,8 @@ package bj_tb_pkg;
   localparam int RX_WAIT_MAX = 50;
   int rx_tready_low_peak;
   int tx_fifo_octets = 128;
+  // A transmit MAC that takes each beat only when its wire is about to need it
+  bit tx_paced[NUM_NET_PORTS];
   bit rx_fifo_check = 1;
   int rx_fifo_peak;
   int rx_fifo_peak_fast;

@@ -51,6 +51,12 @@ module bj_tb_tx_mac
     return hold_req_i && preempt_active[PORT];
   endfunction
 
+  // A paced side takes its next beat when the octets left would run out within two cycles,
+  // because a beat taken in the next cycle reaches the wire one cycle after that
+  function automatic int paced_level();
+    return (2 * rate_of(wire_speed[PORT]) + RATE_ONE - 1) / RATE_ONE;
+  endfunction
+
   // Idle octets ahead of each frame that starts in a throughput window
   longint idle_run;
 
@@ -225,7 +231,8 @@ module bj_tb_tx_mac
         items[s][items[s].size()-1].throttled = 1;
       held_low[s] = tx_stall[PORT][s] ||
           (tx_backpressure_pct[PORT] != 0 && rnd() % 100 < tx_backpressure_pct[PORT]);
-      tready_o[s] <= rst_ni && !held_low[s] && fifo_level[s] + KEEP_W <= tx_fifo_octets;
+      tready_o[s] <= rst_ni && !held_low[s] &&
+          (tx_paced[PORT] ? fifo_level[s] <= paced_level() : fifo_level[s] + KEEP_W <= tx_fifo_octets);
     end
   end
 

@@ -15,6 +15,7 @@ package bj_tb_test_pkg;
     `include "bj_tests.svh"
     `include "bj_tests_storm.svh"
     `include "bj_tests_sched.svh"
+    `include "bj_tests_txorder.svh"
     `include "bj_tests_stats.svh"
     `include "bj_tests_learn.svh"
     `include "bj_tests_psfp.svh"
