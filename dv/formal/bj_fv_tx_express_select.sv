@@ -33,7 +33,8 @@ module bj_fv_tx_express_select
   bj_class_t [NUM_SIDES-1:0] start_class;
   logic exp_eligible;
 
-  // A side is open when idle or down to its last beat, as in bj_tx_adapter
+  // A side is open when idle or down to its last beat, which covers every
+  // port of bj_tx_adapter
   assign open = ~busy_i | tail_i;
 
   bj_tx_select u_dut (
