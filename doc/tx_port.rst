@@ -37,9 +37,9 @@ A side is open when it is idle, or when its frame has used up every raw beat,
 only the last beat is left in the editor's output register and the MAC takes
 it in this cycle (``tail``, ``mac_open_q`` and ``tx_ready_i``). A frame of one
 beat, whose beat is also a first beat that selection may block, opens the
-side only once it is idle. The first beat of the next
-frame then follows its selection by 4 cycles, unless a closed gate or a hold
-keeps it back, however long the MAC held the last beat before. That is the
+side only once it is idle. The first beat of the next frame then follows its
+selection by 4 cycles, unless a closed gate or a hold keeps it back, however
+long the MAC held the last beat before. That is the
 time length-aware gating allows for. A MAC at the line rate can hold a last
 beat for up to 41 cycles (128 ns) at 1 Gb/s and 16.4 cycles at 2.5 Gb/s, far
 more than the check keeps to spare, so a selection made while the last beat
@@ -57,8 +57,9 @@ go stale.
 Since the side of a class is read only at selection, a status change takes
 effect at the class's next frame, and the frame in progress finishes where it
 started. The check against the other side keeps a class in order when its
-status changes while one of its frames is still being sent. It also covers the last beat of a frame left behind by an
-early start (``prev`` below).
+status changes while one of its frames is still being sent. On port 8 it
+also covers the last beat of a frame left behind by an early start (``prev``
+below).
 
 Strict priority holds at every frame start. A lower class that was staged
 long ago still loses to a higher class whose front entry is staged in the
