@@ -38,7 +38,9 @@ over at the end of a frame start the next one, so the head cell is known at
 the first beat.
 
 The first beat is stamped with ``{time_i.sec, time_i.ns}``, which goes into
-the head row. Rows of later cells carry a zero timestamp. The first beat also
+the head row. Rows of later cells carry a zero timestamp. Port 8 takes the
+stamp from ``rx_ts_i`` instead, because its first 128-bit beat reaches the
+context only after the host's second beat and the gearbox's output register. The first beat also
 gives the class. It is ``cfg_i.prio_map[pcp]``, where ``pcp`` comes from the
 C-tag when octets 12 and 13 are 0x81 0x00, else from ``cfg_i.default_pcp``.
 On port 8 a frame with ``rx_host_i.directed`` set takes
@@ -236,8 +238,11 @@ Management port gearbox
 beat with ``keep`` only in the low half. The beat's ``err`` is the OR of the
 ``tuser`` bits of its halves. At a frame's first beat the gearbox picks the
 side ``cfg_i.preempt[mgmt_sb_i.tclass]`` and presents the sideband captured
-there with every beat of the frame on ``rx_host_o`` of that side. It holds
-one output beat and carries one frame at a time.
+there with every beat of the frame on ``rx_host_o`` of that side. In the same
+way it keeps ``{time_i.sec, time_i.ns}`` of the cycle of the frame's first
+``mgmt_rx`` handshake and presents it on ``rx_ts_o``, so the stamp does not
+depend on how long the host pauses before its second beat. It holds one
+output beat and carries one frame at a time.
 
 Verification
 ------------
@@ -260,4 +265,5 @@ replay runs, and the stream must be idle during the reset. With ideal sinks and 
 or more it requires ``tready`` high on every cycle. The gearbox is checked on
 its own with frames of 1 to 80 octets, and a second gearbox feeds a port 8
 adapter to check the sideband, the directed class and the stream numbers in
-its headers.
+its headers. The host pauses for up to 40 cycles after a frame's first beat,
+and every port 8 head row must carry the time of that beat's handshake.

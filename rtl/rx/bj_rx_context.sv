@@ -26,6 +26,7 @@ module bj_rx_context
     output logic                             rx_ready_o,
     input  bj_beat_t                         rx_beat_i,
     input  bj_host_rx_sb_t                   rx_host_i,
+    input  bj_ts_t                           rx_ts_i,
     input  logic                             alloc_valid_i,
     input  bj_cell_t                         alloc_cell_i,
     output logic                             alloc_ready_o,
@@ -190,6 +191,7 @@ module bj_rx_context
   logic grant;
   logic end_emit;
   logic alloc_push;
+  bj_ts_t frame_ts;
 
   // Ready
   assign first_beat = !in_frame_q;
@@ -434,12 +436,15 @@ module bj_rx_context
     end
   end
 
+  // Port 8 takes the stamp that the gearbox caught at the host's first beat
+  assign frame_ts = PORT == MGMT_PORT ? rx_ts_i : {time_i.sec, time_i.ns};
+
   // Buffer contents need no reset, their state does
   always_ff @(posedge clk_i) begin
     if (write_beat) begin
       buf_req_q[fill_q].row.data[DATA_W*beat_q+:DATA_W] <= rx_beat_i.data;
       if (beat_q == '0) begin
-        buf_req_q[fill_q].row.ts <= first_beat ? {time_i.sec, time_i.ns} : '0;
+        buf_req_q[fill_q].row.ts <= first_beat ? frame_ts : '0;
       end
     end
 

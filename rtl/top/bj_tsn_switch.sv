@@ -85,6 +85,7 @@ module bj_tsn_switch
   logic [NUM_STREAMS-1:0] rx_ready;
   bj_beat_t [NUM_STREAMS-1:0] rx_beat;
   bj_host_rx_sb_t [NUM_STREAMS-1:0] rx_host;
+  bj_ts_t [NUM_STREAMS-1:0] rx_ts;
 
   // Buffer interfaces
   logic [NUM_STREAMS-1:0] alloc_valid;
@@ -311,6 +312,7 @@ module bj_tsn_switch
               err: rx_tuser_i[p][s]
           };
       assign rx_host[2*p+s] = '0;
+      assign rx_ts[2*p+s] = '0;
     end
   end
 
@@ -319,6 +321,7 @@ module bj_tsn_switch
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .init_done_i  (init_done),
+      .time_i       (time_now),
       .cfg_i        (cfg.port[MGMT_PORT]),
       .mgmt_tvalid_i(mgmt_rx_tvalid_i),
       .mgmt_tready_o(mgmt_rx_tready_o),
@@ -330,7 +333,8 @@ module bj_tsn_switch
       .rx_valid_o   (rx_valid[2*MGMT_PORT+:NUM_SIDES]),
       .rx_ready_i   (rx_ready[2*MGMT_PORT+:NUM_SIDES]),
       .rx_beat_o    (rx_beat[2*MGMT_PORT+:NUM_SIDES]),
-      .rx_host_o    (rx_host[2*MGMT_PORT+:NUM_SIDES])
+      .rx_host_o    (rx_host[2*MGMT_PORT+:NUM_SIDES]),
+      .rx_ts_o      (rx_ts[2*MGMT_PORT+:NUM_SIDES])
   );
 
   // Receive adapters
@@ -347,6 +351,7 @@ module bj_tsn_switch
         .rx_ready_o   (rx_ready[2*p+:NUM_SIDES]),
         .rx_beat_i    (rx_beat[2*p+:NUM_SIDES]),
         .rx_host_i    (rx_host[2*p+:NUM_SIDES]),
+        .rx_ts_i      (rx_ts[2*p+:NUM_SIDES]),
         .alloc_valid_i(alloc_valid[2*p+:NUM_SIDES]),
         .alloc_cell_i (alloc_cell[2*p+:NUM_SIDES]),
         .alloc_ready_o(alloc_ready[2*p+:NUM_SIDES]),

@@ -48,6 +48,7 @@ module tb_rx_adapter;
   logic [NUM_SIDES-1:0] rx_ready;
   bj_beat_t [NUM_SIDES-1:0] rx_beat;
   bj_host_rx_sb_t [NUM_SIDES-1:0] rx_host;
+  bj_ts_t [NUM_SIDES-1:0] rx_ts;
   logic [NUM_SIDES-1:0] alloc_valid;
   bj_cell_t [NUM_SIDES-1:0] alloc_cell;
   logic [NUM_SIDES-1:0] alloc_ready;
@@ -79,6 +80,7 @@ module tb_rx_adapter;
       .rx_ready_o   (rx_ready),
       .rx_beat_i    (rx_beat),
       .rx_host_i    (rx_host),
+      .rx_ts_i      (rx_ts),
       .alloc_valid_i(alloc_valid),
       .alloc_cell_i (alloc_cell),
       .alloc_ready_o(alloc_ready),
@@ -699,6 +701,7 @@ module tb_rx_adapter;
               rx_valid[s] = 1'b1;
               rx_beat[s]  = make_beat(cur[s], beat_idx[s]);
               rx_host[s]  = bj_host_rx_sb_t'($urandom);
+              rx_ts[s]    = ~{now.sec, now.ns};
             end
           end
         end
@@ -846,11 +849,13 @@ module tb_rx_adapter;
   logic [NUM_SIDES-1:0] gb_ready;
   bj_beat_t [NUM_SIDES-1:0] gb_beat;
   bj_host_rx_sb_t [NUM_SIDES-1:0] gb_host;
+  bj_ts_t [NUM_SIDES-1:0] gb_ts;
 
   bj_rx_gearbox u_gearbox (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .init_done_i  (init_done),
+      .time_i       (now),
       .cfg_i        (gb_cfg),
       .mgmt_tvalid_i(gb_tvalid),
       .mgmt_tready_o(gb_tready),
@@ -862,13 +867,25 @@ module tb_rx_adapter;
       .rx_valid_o   (gb_valid),
       .rx_ready_i   (gb_ready),
       .rx_beat_o    (gb_beat),
-      .rx_host_o    (gb_host)
+      .rx_host_o    (gb_host),
+      .rx_ts_o      (gb_ts)
   );
 
   GbFrame gb_sent[$];
   GbFrame gb_rx_cur;
   int gb_rx_pos;
   int gb_frames_done = 0;
+  bit gb_in_frame = 1'b0;
+  bj_ts_t gb_ts_q[$];
+  bj_ts_t gb_rx_ts;
+
+  // Time of each frame's first host handshake
+  always @(posedge clk) begin
+    if (gb_tvalid && gb_tready) begin
+      if (!gb_in_frame) gb_ts_q.push_back({now.sec, now.ns});
+      gb_in_frame <= !gb_tlast;
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n && !init_done) check(!gb_tready, "gearbox ready before init");
@@ -880,7 +897,16 @@ module tb_rx_adapter;
             if (gb_sent.size() == 0) fail("gearbox beat with no frame");
             gb_rx_cur = gb_sent.pop_front();
             gb_rx_pos = 0;
+            if (gb_ts_q.size() == 0) fail("gearbox beat before its first handshake");
+            gb_rx_ts = gb_ts_q.pop_front();
           end
+          check(gb_ts[s] == gb_rx_ts, $sformatf(
+                "gearbox stamp %0d.%09d, want %0d.%09d",
+                gb_ts[s][NS_W+:SEC_W],
+                gb_ts[s][NS_W-1:0],
+                gb_rx_ts[NS_W+:SEC_W],
+                gb_rx_ts[NS_W-1:0]
+                ));
           check(s == gb_rx_cur.side, $sformatf(
                 "gearbox side %0d, want %0d, class %0d, pos %0d",
                 s,
@@ -966,6 +992,7 @@ module tb_rx_adapter;
   logic [NUM_SIDES-1:0] p8_ready;
   bj_beat_t [NUM_SIDES-1:0] p8_beat;
   bj_host_rx_sb_t [NUM_SIDES-1:0] p8_host;
+  bj_ts_t [NUM_SIDES-1:0] p8_ts;
   logic [NUM_SIDES-1:0] p8_alloc_valid;
   logic [NUM_SIDES-1:0] p8_alloc_ready;
   bj_cell_t [NUM_SIDES-1:0] p8_alloc_cell;
@@ -982,6 +1009,7 @@ module tb_rx_adapter;
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .init_done_i  (init_done),
+      .time_i       (now),
       .cfg_i        (cfg8),
       .mgmt_tvalid_i(m8_tvalid),
       .mgmt_tready_o(m8_tready),
@@ -993,7 +1021,8 @@ module tb_rx_adapter;
       .rx_valid_o   (p8_valid),
       .rx_ready_i   (p8_ready),
       .rx_beat_o    (p8_beat),
-      .rx_host_o    (p8_host)
+      .rx_host_o    (p8_host),
+      .rx_ts_o      (p8_ts)
   );
 
   bj_rx_adapter #(
@@ -1008,6 +1037,7 @@ module tb_rx_adapter;
       .rx_ready_o   (p8_ready),
       .rx_beat_i    (p8_beat),
       .rx_host_i    (p8_host),
+      .rx_ts_i      (p8_ts),
       .alloc_valid_i(p8_alloc_valid),
       .alloc_cell_i (p8_alloc_cell),
       .alloc_ready_o(p8_alloc_ready),
@@ -1028,8 +1058,39 @@ module tb_rx_adapter;
   GbFrame p8_hdr_q[NUM_SIDES][$];
   GbFrame p8_end_q[NUM_SIDES][$];
   int p8_frames_done = 0;
+  int p8_stamps_checked = 0;
+  bit m8_in_frame = 1'b0;
+  bj_ts_t p8_ts_q[NUM_SIDES][$];
 
   assign p8_alloc_valid = p8_alloc_ready;
+
+  // A host frame is stamped with the time of its first handshake, whatever
+  // the host's pauses, and its later rows carry zero
+  always @(posedge clk) begin
+    if (m8_tvalid && m8_tready) begin
+      if (!m8_in_frame) p8_ts_q[cfg8.preempt[m8_sb.tclass]].push_back({now.sec, now.ns});
+      m8_in_frame <= !m8_tlast;
+    end
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      if (running && p8_wr_valid[s]) begin
+        bj_ts_t want;
+        want = '0;
+        if (p8_wr_req[s].row.first) begin
+          if (p8_ts_q[s].size() == 0) fail($sformatf("port 8 side %0d: head row with no frame", s));
+          want = p8_ts_q[s].pop_front();
+          p8_stamps_checked++;
+        end
+        check(p8_wr_req[s].row.ts == want, $sformatf(
+              "port 8 side %0d: row stamp %0d.%09d, want %0d.%09d",
+              s,
+              p8_wr_req[s].row.ts[NS_W+:SEC_W],
+              p8_wr_req[s].row.ts[NS_W-1:0],
+              want[NS_W+:SEC_W],
+              want[NS_W-1:0]
+              ));
+      end
+    end
+  end
 
   always @(posedge clk) begin
     for (int s = 0; s < NUM_SIDES; s++) begin
@@ -1083,6 +1144,12 @@ module tb_rx_adapter;
       p8_end_q[f.side].push_back(f);
       beats = (f.bytes.size() + MGMT_KEEP_W - 1) / MGMT_KEEP_W;
       for (int b = 0; b < beats; b++) begin
+        // Pauses of up to 40 cycles, the longest after the first beat
+        if ($urandom_range(3, 0) == 0) begin
+          m8_tvalid = 1'b0;
+          repeat ($urandom_range(b == 1 ? 40 : 5, 1)) @(posedge clk);
+          #0.1;
+        end
         m8_tvalid = 1'b1;
         m8_tlast  = b == beats - 1;
         m8_sb     = b == 0 ? f.sb : bj_host_rx_sb_t'($urandom);
@@ -1115,6 +1182,7 @@ module tb_rx_adapter;
     rx_valid = '0;
     rx_beat = '0;
     rx_host = '0;
+    rx_ts = '0;
     alloc_valid = '0;
     alloc_cell = '0;
     alloc_dry = '0;
@@ -1334,6 +1402,7 @@ module tb_rx_adapter;
 
     wait (gb_frames_done == 300);
     wait (p8_frames_done == 100);
+    check(p8_stamps_checked == 100, "port 8 head rows not all checked");
     check(gb_sent.size() == 0 && gb_rx_cur == null, "gearbox frames left over");
 
     // Reset in the middle of a frame on both sides, with a replay running on
