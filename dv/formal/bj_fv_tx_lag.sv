@@ -38,6 +38,7 @@ module bj_fv_tx_lag
       .speed_i       (speed_i),
       .front_desc_i  (front_desc),
       .front_change_i(change_i),
+      .front_valid_i ('1),
       .ttc_i         (ttc_i),
       .fresh_o       (fresh),
       .fit_o         (fit),

@@ -41,14 +41,17 @@ module bj_tx_assert_lag
     for (int i = 0; i < Stages; i++) changed = changed | change_past_q[i];
   end
 
+  // An empty front entry keeps whatever descriptor it last held, or none
+  // since reset, so its length can be anything and only held entries are checked
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
     // A front entry changes only in the cycle after its change is flagged
     `BJ_ASSERT(LagFrontStable,
-               !front_change_i[c] |=> $stable(front_desc_i[c].len) && $stable(front_desc_i[c].edit))
+               front_valid_i[c] && !front_change_i[c] |=> $stable(
+                   {front_desc_i[c].len, front_desc_i[c].edit}
+               ))
     `BJ_ASSERT(LagFreshAfterStages,
-               front_desc_i[c].len != '0 && known_q[Stages-1] |-> fresh_o[c] == !changed[c])
-    // An empty front entry keeps whatever descriptor it last held, or none
-    // since reset, so its length can be anything and the fit is not checked
+               front_valid_i[c] && front_desc_i[c].len != '0 && known_q[Stages-1]
+               |-> fresh_o[c] == !changed[c])
     `BJ_ASSERT(LagFitExact,
                front_valid_i[c] && fresh_o[c] && known_q[Stages-1] |-> fit_o[c] == fits(
                    front_desc_i[c].len, front_desc_i[c].edit, $past(ttc_i[c], 3), $past(speed_i, 3)

@@ -135,6 +135,7 @@ module bj_tx_port
       .speed_i       (cfg_i.speed),
       .front_desc_i  (front_desc),
       .front_change_i(front_change),
+      .front_valid_i (held),
       .ttc_i         (port_gate_i.ttc),
       .fresh_o       (fresh),
       .fit_o         (fit),

@@ -1052,8 +1052,22 @@ module tb_tx_port
     sink_ready = '0;
     mgmt_tready = 1'b0;
 
+    // An empty entry keeps an unreset descriptor. Give every entry one whose
+    // sent length wraps L' + 20 to zero, then close every gate with time to
+    // close 0: no check may fire, because no entry is held.
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int e = 0; e < 2; e++) begin
+        dut.u_adapter.u_stage.desc_q[c][e] = '0;
+        dut.u_adapter.u_stage.desc_q[c][e].len = LEN_W'((1 << LEN_W) - 20);
+        dut.u_adapter.u_stage.desc_q[c][e].edit = EDIT_KEEP;
+      end
+    end
     wait_cycles(5);
     rst_n <= 1'b1;
+    wait_cycles(5);
+    gate.ttc <= '0;
+    wait_cycles(10);
+    gate_default();
 
     // Nothing moves before init_done
     enqueue(1, 0, 64, EDIT_KEEP);
