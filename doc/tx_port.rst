@@ -625,7 +625,8 @@ that must pass wholly through the window with no window stop, 25 to 1 Gb/s
 frames that must stop the window once each and finish from rows, claims up
 to about 48 beats after the first, twelve long frames at 25 Gb/s, runts, FCS
 and receive errors and an oversize SDU at 25 and 1 Gb/s, pushed, popped and
-rewritten tags at three speeds (good, bad and runt), claims made after the
+rewritten tags at three speeds (good, bad and runt), tagged runts of 17 to
+20 octets whose popped tag leaves them one beat long, claims made after the
 frame left the record (no replay), ``done`` three cycles late, and twenty
 random frames with ingress pauses of 30 cycles.
 

@@ -422,7 +422,9 @@ module bj_tx_editor
   `BJ_ASSERT(EditBodyEndsWithFrame,
              raw_fire && beat_i.last && edited |-> emit ? rem_next == '0 : rem_cur == '0)
   `BJ_ASSERT(EditCtLengthKnown, raw_fire && beat_i.last && ct_q |-> len_known_q || len_fix)
-  `BJ_ASSERT(EditFirstNotLast, out_valid_q && out_first_q |-> !out_beat_q.last)
+  // Only a popped cut-through runt of 17 to 20 octets fits in one beat, and
+  // every cut-through runt is stomped
+  `BJ_ASSERT(EditOneBeatStomped, out_valid_q && out_first_q && out_beat_q.last |-> out_beat_q.err)
   `BJ_ASSERT(EditNoOfferUnderBlock, frame_o |-> !block_first_i)
   `BJ_ASSERT_KNOWN(EditValidKnown, tx_valid_o)
 

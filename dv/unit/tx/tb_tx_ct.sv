@@ -227,6 +227,8 @@ module tb_tx_ct
       EDIT_POP: begin
         f.sent = body[0:11];
         for (int i = 16; i < body.size(); i++) f.sent.push_back(body[i]);
+        // A popped runt keeps L - 8 octets, even below 20 octets
+        while (f.sent.size() > f.len - 8) void'(f.sent.pop_back());
         while (f.len >= MIN_FRAME_OCTETS && f.sent.size() < PAD_OCTETS) f.sent.push_back(8'h00);
       end
       default: begin
@@ -873,6 +875,16 @@ module tb_tx_ct
         end
         run(ids, 40, $sformatf("edits at speed %0d", speeds[s]));
       end
+    end
+
+    // Tagged runts of 17 to 20 octets whose tag is popped leave in one beat
+    begin
+      int ids[$];
+      set_speeds(SPEED_25G, SPEED_25G);
+      for (int len = 17; len <= 20; len++) begin
+        ids.push_back(make_frame(len, 1'b1, EDIT_POP, 1'b0, 1'b0, 4));
+      end
+      run(ids, 40, "one-beat runts at 25 Gb/s");
     end
 
     // The frame has left the record before the claim: read from the banks
