@@ -78,7 +78,10 @@ a cycle when the read port is free. ``bj_gate_store`` holds the banks' read
 arbitration, the table access and the copy-back, ``bj_gate_hold`` the
 advance walker and the hold counts described below, and ``bj_gate_regs`` the
 fields of the list's register window that it keeps in flops and the checks of a
-``CONFIG_CHANGE`` write.
+``CONFIG_CHANGE`` write. ``ADMIN_LIST_LENGTH`` keeps its whole field (9 bits
+for a port, 6 for a stream gate) whatever ``ENTRIES`` is, so the reduced
+build reads back what was written and refuses a length above its 16 entries
+instead of wrapping it.
 
 A port list keeps its banks in two ``bj_ram_tp`` of its own, one read a
 cycle each. A stream gate list has only 32 rows of 37 bits per bank, so 16
@@ -386,6 +389,13 @@ lists and missed its next entry, at seed 1 on stream gate 11 just after the
 forward step. It now treats the job granted in that cycle as in flight. The
 testbench also counted one ``change_done`` pulse for each of the 72 lists that
 swap in the same clock, where the interface gives one pulse for all of them.
+
+``tb_gate_regs`` checks one register window for each of the list sizes of
+the builds (port lists of 256 and 16 entries, stream gate lists of 32 and 4).
+It writes ``ADMIN_LIST_LENGTH`` with 0, the sizes and one above them, 272,
+280, 0x1FF, all ones and 200 random values with random byte strobes, reads
+each back in its field and checks that a request is refused exactly when the
+length is 0 or above the list's size.
 
 From reset until its first request that must fail, the testbench also
 requires ``config_err`` and the table error to stay low in every cycle, and

@@ -54,9 +54,15 @@ module bj_gate_regs
   localparam int RegHoldAdvance = 15;
   localparam int RegOperEntry = 20;
 
+  // ADMIN_LIST_LENGTH keeps the field of the full-size lists in every build,
+  // so a reduced list refuses a length it can't hold instead of wrapping it
+  localparam int PortLenRegW = 9;
+  localparam int StreamLenRegW = 6;
+  localparam int LenRegW = PORT ? PortLenRegW : StreamLenRegW;
+
   logic enable_q;
   logic [StateW-1:0] admin_states_q;
-  logic [LenW-1:0] admin_len_q;
+  logic [LenRegW-1:0] admin_len_q;
   logic cycle_zero_q;
   logic [31:0] reg_rdata_q;
   logic reg_err_q;
@@ -102,7 +108,7 @@ module bj_gate_regs
       unique case (32'(reg_req_i.offset))
         RegCtrl: enable_q <= ctrl_new[0];
         RegAdminStates: admin_states_q <= StateW'(merge(32'(admin_states_q), reg_req_i));
-        RegAdminLength: admin_len_q <= LenW'(merge(32'(admin_len_q), reg_req_i));
+        RegAdminLength: admin_len_q <= LenRegW'(merge(32'(admin_len_q), reg_req_i));
         default: ;
       endcase
     end
@@ -116,7 +122,7 @@ module bj_gate_regs
 
   assign enable_o       = enable_q;
   assign admin_states_o = admin_states_q;
-  assign admin_len_o    = admin_len_q;
+  assign admin_len_o    = LenW'(admin_len_q);
   assign request_o      = ctrl_request && !ctrl_refused;
   assign request_bad_o  = admin_len_q == '0 || 32'(admin_len_q) > ENTRIES || cycle_zero_q;
   assign err_clear_o    = reg_wr && 32'(reg_req_i.offset) == RegStatus && reg_req_i.strb[0] &&
