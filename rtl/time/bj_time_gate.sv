@@ -34,7 +34,8 @@ module bj_time_gate
   localparam logic [AXIL_ADDR_W-1:0] StreamBase = 16'h3000;
   localparam int PortWindowW = 7;
   localparam int StreamWindowW = 6;
-  localparam logic [30:0] LeadReset = 31'd2048;
+  localparam int LeadW = 31;
+  localparam logic [LeadW-1:0] LeadReset = LeadW'(2048);
   localparam int TblReadW = 64;
 
   // Counter, steps and calculator
@@ -64,7 +65,8 @@ module bj_time_gate
   logic set_stop;
   logic step_armed;
   logic step_err;
-  logic [30:0] lead_q;
+  logic [LeadW-1:0] lead_q;
+  logic [31:0] lead_merged;
 
   bj_time_counter u_counter (
       .clk_i       (clk_i),
@@ -237,6 +239,15 @@ module bj_time_gate
     end
   end
 
+  // GATE_SETUP_LEAD byte lanes are merged in a 32-bit word, and bit 31, which
+  // the field does not have, is dropped with the cast
+  always_comb begin
+    lead_merged = 32'(lead_q);
+    for (int b = 0; b < 4; b++) begin
+      if (reg_req_i.strb[b]) lead_merged[8*b+:8] = reg_req_i.wdata[8*b+:8];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lead_q            <= LeadReset;
@@ -253,11 +264,7 @@ module bj_time_gate
       reg_local_rdata_q <= '0;
       reg_local_err_q   <= 1'b0;
       if (reg_any && reg_addr == LeadAddr) begin
-        if (reg_req_i.wr) begin
-          for (int b = 0; b < 4; b++) begin
-            if (reg_req_i.strb[b]) lead_q[8*b+:8] <= reg_req_i.wdata[8*b+:8];
-          end
-        end
+        if (reg_req_i.wr) lead_q <= LeadW'(lead_merged);
         reg_local_rdata_q <= 32'(lead_q);
       end else if (reg_any && reg_addr == EngineStatusAddr) begin
         reg_local_err_q   <= reg_req_i.wr;

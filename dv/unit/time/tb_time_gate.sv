@@ -904,6 +904,15 @@ module tb_time_gate #(
     end
     if (DENSE_ONLY) edge_run();
 
+    // GATE_SETUP_LEAD is [30:0], so bit 31 reads 0. This comes last, because
+    // the accesses would shift every schedule behind them.
+    begin
+      int rd;
+      reg_write(32'h2400, 32'hFFFF_FFFF);
+      reg_read(32'h2400, rd);
+      if (rd != 32'h7FFF_FFFF) $fatal(1, "GATE_SETUP_LEAD read 0x%0h after writing all ones", rd);
+    end
+
     if (DENSE_ONLY) $display("PASS tb_gate_dense: %0d checks", checks);
     else if ($test$plusargs("dense")) $display("PASS tb_time_gate_dense: %0d checks", checks);
     else $display("PASS tb_time_gate: %0d checks", checks);
