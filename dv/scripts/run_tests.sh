@@ -2,7 +2,8 @@
 # Runs test commands in parallel and prints one closing line.
 # Input lines: NAME TIMEOUT_SECONDS COMMAND...  Tests named in the known-issues
 # file are run and reported, but their failure does not fail the run. A run
-# named TEST_seedN is TEST at another seed and passes on TEST's PASS line.
+# named TEST_seedN is TEST at another seed, and TEST_reduced is TEST on the
+# reduced build; both pass on TEST's PASS line.
 set -u
 list=$1
 known=$2
@@ -14,6 +15,7 @@ run_one() {
   name=$1; limit=$2; shift 2
   log="$LOGDIR/$name.log"
   test=${name%_seed[0-9]*}
+  test=${test%_reduced}
   if timeout "$limit" "$@" > "$log" 2>&1 && grep -q "^PASS $test" "$log"; then
     echo "$name pass"
   else

@@ -30,6 +30,7 @@ module bj_tb_mgmt_bfm
   octets_t        assembly;
   bit             in_frame;
   bj_host_tx_sb_t frame_sb;
+  longint         pause_until;
 
   initial begin
     rx_tvalid_o = 1'b0;
@@ -46,6 +47,7 @@ module bj_tb_mgmt_bfm
     if (rx_tvalid_o && rx_tready_i && rst_ni) begin
       if (offset == 0) begin
         current.t_first = cycle;
+        pause_until = cycle + current.first_gap;
         model.rx_accept(current);
       end
       offset += beat_octets;
@@ -74,7 +76,7 @@ module bj_tb_mgmt_bfm
         current.port = MGMT_PORT;
         offset = 0;
       end
-      if (current != null) begin
+      if (current != null && cycle >= pause_until) begin
         logic [MGMT_DATA_W-1:0] data;
         logic [MGMT_KEEP_W-1:0] keep;
         int n;

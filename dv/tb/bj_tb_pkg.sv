@@ -231,6 +231,8 @@ package bj_tb_pkg;
     longint t_first;
     bit is_tail;
     bit accepted;
+    // Cycles the host source waits between the first and second beat
+    int first_gap;
 
     function new();
       id = -1;
@@ -1458,6 +1460,19 @@ package bj_tb_pkg;
   bit tx_in_frame[NUM_NET_PORTS][NUM_SIDES];
   int hold_starts_checked;
   bit mgmt_busy;
+
+  // Frames of a port taken aside for the test instead of the scoreboard, for runts too short
+  // to carry an id
+  class bj_tx_capture;
+    octets_t data;
+    bit tuser;
+    int side;
+    int beats;
+    longint t_last;
+  endclass
+
+  bit tx_capture[NUM_NET_PORTS];
+  bj_tx_capture tx_captured[NUM_NET_PORTS][$];
 
   // Cycle in which the first beat of each sent frame was offered, by id and egress
   longint tx_start_cycle[longint];

@@ -23,6 +23,7 @@ module bj_tb_tx_mac
   longint                                valid_since   [NUM_SIDES];
   int                                    fifo_level    [NUM_SIDES];
   bit                                    held_low      [NUM_SIDES];
+  int                                    beats         [NUM_SIDES];
 
   // Stability of an offered beat
   logic      [NUM_SIDES-1:0]             held_q;
@@ -197,7 +198,9 @@ module bj_tb_tx_mac
           item.t_valid = valid_since[s];
           items[s].push_back(item);
           in_frame[s] = 1;
+          beats[s] = 0;
         end
+        beats[s]++;
         item = items[s][items[s].size()-1];
         for (int i = 0; i < n; i++) item.data.push_back(tdata_i[s][8*i+:8]);
         fifo_level[s] += n;
@@ -216,8 +219,19 @@ module bj_tb_tx_mac
             start.id = read_id(item.data);
             tx_starts[PORT].push_back(start);
           end
-          tx_start_cycle[longint'(read_id(item.data))*16+PORT] = item.t_valid;
-          sb.on_frame(PORT, s, item.data, tuser_i[s], 0, '0);
+          if (tx_capture[PORT]) begin
+            bj_tx_capture taken;
+            taken = new();
+            taken.data = item.data;
+            taken.tuser = tuser_i[s];
+            taken.side = s;
+            taken.beats = beats[s];
+            taken.t_last = cycle;
+            tx_captured[PORT].push_back(taken);
+          end else begin
+            tx_start_cycle[longint'(read_id(item.data))*16+PORT] = item.t_valid;
+            sb.on_frame(PORT, s, item.data, tuser_i[s], 0, '0);
+          end
         end
       end
 

@@ -14,6 +14,7 @@ package bj_tb_test_pkg;
     `include "bj_tb_env.svh"
     `include "bj_tests.svh"
     `include "bj_tests_storm.svh"
+    `include "bj_tests_small.svh"
     `include "bj_tests_sched.svh"
     `include "bj_tests_stats.svh"
     `include "bj_tests_learn.svh"

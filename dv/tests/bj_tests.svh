@@ -1518,6 +1518,9 @@ task test_adm_thresholds();
 endtask
 
 task run_test(string name);
+  bit found;
+  run_small_test(name, found);
+  if (found) return;
   case (name)
     "regs": test_regs();
     "time": test_time();
