@@ -19,6 +19,7 @@ module bj_tx_lag
     input  bj_speed_e                              speed_i,
     input  bj_desc_t  [NUM_CLASSES-1:0]            front_desc_i,
     input  logic      [NUM_CLASSES-1:0]            front_change_i,
+    // Read by the checks only
     input  logic      [NUM_CLASSES-1:0]            front_valid_i,
     input  logic      [NUM_CLASSES-1:0][TTC_W-1:0] ttc_i,
     output logic      [NUM_CLASSES-1:0]            fresh_o,
