@@ -66,7 +66,7 @@ module bj_time_gate
   logic step_armed;
   logic step_err;
   logic [LeadW-1:0] lead_q;
-  logic [31:0] lead_merged;
+  logic [LeadW-1:0] lead_next;
 
   bj_time_counter u_counter (
       .clk_i       (clk_i),
@@ -239,13 +239,13 @@ module bj_time_gate
     end
   end
 
-  // GATE_SETUP_LEAD byte lanes are merged in a 32-bit word, and bit 31, which
-  // the field does not have, is dropped with the cast
+  // GATE_SETUP_LEAD byte lanes, the top one without bit 31
   always_comb begin
-    lead_merged = 32'(lead_q);
-    for (int b = 0; b < 4; b++) begin
-      if (reg_req_i.strb[b]) lead_merged[8*b+:8] = reg_req_i.wdata[8*b+:8];
+    lead_next = lead_q;
+    for (int b = 0; b < 3; b++) begin
+      if (reg_req_i.strb[b]) lead_next[8*b+:8] = reg_req_i.wdata[8*b+:8];
     end
+    if (reg_req_i.strb[3]) lead_next[LeadW-1:24] = reg_req_i.wdata[LeadW-1:24];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -264,7 +264,7 @@ module bj_time_gate
       reg_local_rdata_q <= '0;
       reg_local_err_q   <= 1'b0;
       if (reg_any && reg_addr == LeadAddr) begin
-        if (reg_req_i.wr) lead_q <= LeadW'(lead_merged);
+        if (reg_req_i.wr) lead_q <= lead_next;
         reg_local_rdata_q <= 32'(lead_q);
       end else if (reg_any && reg_addr == EngineStatusAddr) begin
         reg_local_err_q   <= reg_req_i.wr;
