@@ -40,10 +40,10 @@ the first beat.
 The first beat is stamped with ``{time_i.sec, time_i.ns}``, which goes into
 the head row. Rows of later cells carry a zero timestamp. Port 8 takes the
 stamp from ``rx_ts_i`` instead, because its first 128-bit beat reaches the
-context only after the host's second beat and the gearbox's output register. The first beat also
-gives the class. It is ``cfg_i.prio_map[pcp]``, where ``pcp`` comes from the
-C-tag when octets 12 and 13 are 0x81 0x00, else from ``cfg_i.default_pcp``.
-On port 8 a frame with ``rx_host_i.directed`` set takes
+context only after the host's second beat and the gearbox's output register.
+The first beat also gives the class. It is ``cfg_i.prio_map[pcp]``, where
+``pcp`` comes from the C-tag when octets 12 and 13 are 0x81 0x00, else from
+``cfg_i.default_pcp``. On port 8 a frame with ``rx_host_i.directed`` set takes
 ``rx_host_i.tclass`` instead.
 
 The header record is pushed into a four-entry FIFO when the second beat is

@@ -400,8 +400,9 @@ length is 0 or above the list's size.
 From reset until its first request that must fail, the testbench also
 requires ``config_err`` and the table error to stay low in every cycle, and
 after initialization it reads ``GATE_STATUS`` of all 72 lists, which must be
-0. A write of all ones to ``GATE_SETUP_LEAD`` must read back 0x7FFFFFFF. ``bj_gate_store`` asserts that a table error is raised only with its
-answer. A reset value of 1 on either error flag fails the run.
+0. A write of all ones to ``GATE_SETUP_LEAD`` must read back 0x7FFFFFFF.
+``bj_gate_store`` asserts that a table error is raised only with its answer.
+A reset value of 1 on either error flag fails the run.
 
 Known limits
 ------------

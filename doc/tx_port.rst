@@ -603,8 +603,8 @@ inactive, pops only into a free entry, held entries filling the front first,
 staged writes and fetches only to held or locked entries, bounds on staged
 rows, reads in flight and FIFO fill, responses arriving exactly when expected,
 the last-flagged row being the frame's last cell, no fit of a held entry
-while the gate was closed, credit that never grows while the gate is closed, and no timestamp
-event lost in the merge.
+while the gate was closed, credit that never grows while the gate is closed,
+and no timestamp event lost in the merge.
 
 Testbench
 ---------
@@ -633,11 +633,11 @@ random frames with ingress pauses of 30 cycles.
 ``tb_tx_port`` runs on port 8 with the gearbox, and ``tb_tx_port_net`` runs
 the same bench on port 0. Both start with every staging entry holding an
 unreset descriptor whose sent length wraps ``L' + 20`` to zero and every time
-to close at 0 for 10 cycles, where no check may fire. Both check every octet, ``tuser`` and the host
-sideband against a frame model, every transmit record against the frame that
-ended one cycle before, the first-beat mark against the interface, and
-``hold_req_o`` against the software hold and the schedule's hold of every
-cycle.
+to close at 0 for 10 cycles, where no check may fire. Both check every octet,
+``tuser`` and the host sideband against a frame model, every transmit record
+against the frame that ended one cycle before, the first-beat mark against the
+interface, and ``hold_req_o`` against the software hold and the schedule's
+hold of every cycle.
 
 On port 8 the bench runs 241 back-to-back frames of one class on each side
 for 64, 65 and 128 octets and IMIX, with the sink always ready, and fails when
