@@ -66,7 +66,9 @@ $(TOP_BIN): $(SOURCES)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) -Mdir $(dir $@) -o Vtb_top -f dv/tb/tb_top.f --top-module tb_top > $(dir $@)build.log 2>&1 || (tail -30 $(dir $@)build.log; exit 1)
 
-# The same testbench on the reduced build, for the tests of tests_reduced.txt
+# The same testbench on the reduced build, for the tests of tests_reduced.txt.
+# At -O0 it builds in two thirds of the time but runs smoke five times slower,
+# so it keeps the flags of the full build.
 $(REDUCED_BIN): $(SOURCES)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(SIM_FLAGS) -DBJ_REDUCED -Mdir $(dir $@) -o Vtb_top -f dv/tb/tb_top.f --top-module tb_top > $(dir $@)build.log 2>&1 || (tail -30 $(dir $@)build.log; exit 1)

@@ -45,32 +45,39 @@ endtask
 
 // Preemptable classes 4 to 7 on every port, then each port's gates closed and enabled without a
 // list. The gates show the admin states and hold stays low. The transmit assertions here depend
-// on the initial state, so the list runs this test at several seeds.
+// on the initial state, so the list runs this test at several seeds. The first round writes
+// back to back, and later rounds move each port's writes by a few cycles.
 task test_lag_reduced_init();
   localparam int GregOperStates = 8'h24;
+  localparam int Rounds = 4;
   logic [31:0] value;
   reset_and_init();
   for (int p = 0; p < NUM_PORTS; p++) reg_write(port_addr(p, PREG_PREEMPT), 32'hF0);
-  for (int p = 0; p < NUM_NET_PORTS; p++) begin
-    raw_set(gate_addr(p, GREG_ADMIN_STATES), 0);
-    raw_set(gate_addr(p, GREG_CTRL), 1);
-  end
-  wait_cycles(2000);
+  for (int round = 0; round < Rounds; round++) begin
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      if (round > 0) wait_cycles(rnd_range(0, 31));
+      raw_set(gate_addr(p, GREG_ADMIN_STATES), 0);
+      raw_set(gate_addr(p, GREG_CTRL), 1);
+    end
+    wait_cycles(2000);
 
-  for (int p = 0; p < NUM_NET_PORTS; p++) begin
-    raw_read(gate_addr(p, GREG_STATUS), value);
-    check(value == 0, $sformatf("port %0d GATE_STATUS 0x%02x with no list, expected 0", p, value));
-    raw_read(gate_addr(p, GregOperStates), value);
-    check(value == 0, $sformatf("port %0d OPER_GATE_STATES 0x%02x, expected the admin 0", p, value));
-  end
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      raw_read(gate_addr(p, GREG_STATUS), value);
+      check(value == 0, $sformatf("port %0d GATE_STATUS 0x%02x with no list, expected 0", p,
+                                  value));
+      raw_read(gate_addr(p, GregOperStates), value);
+      check(value == 0, $sformatf("port %0d OPER_GATE_STATES 0x%02x, expected the admin 0", p,
+                                  value));
+    end
 
-  // Disabled gates open
-  for (int p = 0; p < NUM_NET_PORTS; p++) raw_set(gate_addr(p, GREG_CTRL), 0);
-  wait_cycles(50);
-  for (int p = 0; p < NUM_NET_PORTS; p++) begin
-    raw_read(gate_addr(p, GregOperStates), value);
-    check(value == 32'hFF, $sformatf("port %0d OPER_GATE_STATES 0x%02x disabled, expected 0xFF",
-                                     p, value));
+    // Disabled gates open
+    for (int p = 0; p < NUM_NET_PORTS; p++) raw_set(gate_addr(p, GREG_CTRL), 0);
+    wait_cycles(50);
+    for (int p = 0; p < NUM_NET_PORTS; p++) begin
+      raw_read(gate_addr(p, GregOperStates), value);
+      check(value == 32'hFF, $sformatf(
+            "port %0d OPER_GATE_STATES 0x%02x disabled, expected 0xFF", p, value));
+    end
   end
 endtask
 
