@@ -602,9 +602,9 @@ selections or a selection beside a frame in flight while preemption is
 inactive, pops only into a free entry, held entries filling the front first,
 staged writes and fetches only to held or locked entries, bounds on staged
 rows, reads in flight and FIFO fill, responses arriving exactly when expected,
-the last-flagged row being the frame's last cell, no fit while the gate was
-closed, credit that never grows while the gate is closed, and no timestamp
-event lost in the merge.
+the last-flagged row being the frame's last cell, no fit of a held entry
+while the gate was closed, credit that never grows while the gate is closed,
+and no timestamp event lost in the merge.
 
 Testbench
 ---------
@@ -625,16 +625,19 @@ that must pass wholly through the window with no window stop, 25 to 1 Gb/s
 frames that must stop the window once each and finish from rows, claims up
 to about 48 beats after the first, twelve long frames at 25 Gb/s, runts, FCS
 and receive errors and an oversize SDU at 25 and 1 Gb/s, pushed, popped and
-rewritten tags at three speeds (good, bad and runt), claims made after the
+rewritten tags at three speeds (good, bad and runt), tagged runts of 17 to
+20 octets whose popped tag leaves them one beat long, claims made after the
 frame left the record (no replay), ``done`` three cycles late, and twenty
 random frames with ingress pauses of 30 cycles.
 
 ``tb_tx_port`` runs on port 8 with the gearbox, and ``tb_tx_port_net`` runs
-the same bench on port 0. Both check every octet, ``tuser`` and the host
-sideband against a frame model, every transmit record against the frame that
-ended one cycle before, the first-beat mark against the interface, and
-``hold_req_o`` against the software hold and the schedule's hold of every
-cycle.
+the same bench on port 0. Both start with every staging entry holding an
+unreset descriptor whose sent length wraps ``L' + 20`` to zero and every time
+to close at 0 for 10 cycles, where no check may fire. Both check every octet,
+``tuser`` and the host sideband against a frame model, every transmit record
+against the frame that ended one cycle before, the first-beat mark against the
+interface, and ``hold_req_o`` against the software hold and the schedule's
+hold of every cycle.
 
 On port 8 the bench runs 241 back-to-back frames of one class on each side
 for 64, 65 and 128 octets and IMIX, with the sink always ready, and fails when
