@@ -351,6 +351,52 @@ case in the test plan (``doc/verification.rst``).
        output paths in commit, forwarding and stream filtering, and the top
        level holds the management gearboxes and a few gates.
      - ``make synth-unit``; ``make boundary`` (not run to the end)
+   * - CR20
+     - major
+     - With preemption inactive (always on port 8) the preemptable side
+       selects its next frame during its own last beat, so its flight never
+       ends and an express frame waits for the whole preemptable backlog.
+     - While the port is one transmitter the preemptable side also yields to
+       an express class that is ready in every respect but the other side's
+       flight.
+     - ``inactive_express_first``, ``mgmt_express_order``, ``tb_tx_port``,
+       ``tb_tx_port_net``, planted faults M269 and M270
+   * - CR21
+     - major
+     - At 1 and 2.5 Gb/s a side selects its next frame while its last beat
+       still waits at the MAC, so the first beat comes up to 41 cycles after
+       the length check and runs past the gate's close.
+     - A network port's side opens for its next selection only in the cycle
+       its last beat is taken, so the first beat follows the check by the
+       4 cycles the check allows for.
+     - ``lag_close_1g``, ``lag_close_2g5``, ``tb_tx_port_net``, planted
+       fault M268
+   * - CR22
+     - minor
+     - A host frame is stamped when its first 128-bit beat reaches port 8's
+       receive context, 2 or more cycles after its first ``mgmt_rx``
+       handshake.
+     - The receive gearbox captures the time at the first handshake and
+       carries it with the frame.
+     - ``host_ingress_ts``, ``tb_rx_adapter``, planted fault M271
+   * - CR23
+     - minor
+     - Assertions fire on legal input: ``LagNeverFitsClosed`` on an empty
+       staging entry whose unreset length wraps, and ``EditFirstNotLast`` on
+       a popped cut-through runt that leaves in one beat.
+     - The length-aware gating checks read only held entries, and a one-beat
+       frame must be stomped.
+     - ``lag_reduced_init`` at two initial states, ``ct_runt_one_beat``,
+       ``tb_tx_port``, ``tb_tx_ct``
+   * - CR24
+     - minor
+     - The reduced build keeps 5 bits of ``ADMIN_LIST_LENGTH``, so 272 is
+       taken as 16, and simulation keeps bit 31 of ``GATE_SETUP_LEAD``,
+       which synthesis drops.
+     - The length register keeps its whole field in every build, and bit 31
+       of the setup lead is not written.
+     - ``gate_list_length_reduced``, ``gate_lead_bit31``, ``tb_gate_regs``,
+       ``tb_time_gate``, planted fault M272
    * - RV5
      - critical
      - 64-octet frames into a 25 Gb/s egress wait a whole wheel turn per
