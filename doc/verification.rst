@@ -16,6 +16,15 @@ own, and the runner passes it on the test's own ``PASS <name>`` line. Unit
 testbenches run at extra seeds the same way from the test list in the
 ``Makefile`` (``tb_fwd_learn_seed2``).
 
+The same testbench is also built with ``BJ_REDUCED`` into
+``build/top_reduced/Vtb_top``, and ``make test`` runs the lines of
+``dv/tests/tests_reduced.txt`` on it. The testbench takes its sizes from
+``bj_pkg``, so a run there is named ``<name>_reduced`` and passes on the
+test's own ``PASS <name>`` line, unless its line gives a run name of its own.
+Built side by side with one job each, ``make JOBS=1 build/top_reduced/Vtb_top``
+took 16 minutes of CPU time, the same as the full binary, and its four runs
+take under 15 s each.
+
 Testbench
 ---------
 
@@ -49,10 +58,14 @@ synchronizer model, the DUT and the bus-functional models.
        ``preempt_active_i`` is high. It measures express blocking and idle
        wire time. When the wire needs the next octet of a frame that has
        started and no beat is there, the test fails, unless the testbench
-       itself held ``tready`` low during that frame.
+       itself held ``tready`` low during that frame. A test can take a
+       port's frames aside instead of the scoreboard, for runts too short
+       to carry an id.
    * - Management BFM
      - 64-bit host source with the sideband held for the whole frame, and a
-       sink that checks the sideband is constant within a frame.
+       sink that checks the sideband is constant within a frame. A frame can
+       ask the source to hold ``tvalid`` low for some cycles after its first
+       beat.
    * - AXI4-Lite master
      - One read and one write in flight. It records the handshake cycle of
        each access, which the time model needs.
@@ -597,6 +610,67 @@ Tests
      - Stream format, Transmission, RV2
      - Passes at seed 77 on the design before the bank wheel, with the
        sixteen starts of each gated round within 3 cycles
+   * - ``host_ingress_ts``
+     - The host sends frames of 64 to 1,518 octets to 01-80-C2-00-00-05,
+       which come back to port 8 as trapped frames. Each must carry on
+       ``mgmt_tx_sb_o.ts`` the time that the model's time counter holds in the
+       cycle of its first ``mgmt_rx`` handshake. The source pauses 0 to 64
+       cycles between the first two beats. Three rounds of eight frames run
+       after a ``SET``, after a new increment and a ``SET``, and after a
+       ``STEP``
+     - Management port, Time counter
+     - Fails at seed 81 on the design before the host stamp was moved to the
+       first handshake: the first frame (180 octets, no pause) read 300 s
+       19,000,106 ns against 19,000,100 ns. Passes at seed 81 after it
+   * - ``lag_reduced_init``
+     - On the reduced build, ``PORT_PREEMPT`` 0xF0 on every port, then each
+       network port in turn gets ``ADMIN_GATE_STATES`` 0 and ``ENABLE`` 1
+       without a list. ``GATE_STATUS`` must read 0 and
+       ``OPER_GATE_STATES`` 0, with ``hold_req_o`` low, and after
+       ``ENABLE`` clears the gates read open. Three more rounds move each
+       port's writes by up to 31 cycles. No assertion may fire. Whether the
+       transmit assertions are reached depends on the initial state, so it
+       runs at the seeds in ``tests_reduced.txt``
+     - Gate outputs, Transmission
+     - Fails at seeds 15 and 217 on the design before the lag mend, where
+       ``LagNeverFitsClosed`` fired for port 0 (classes 2 and 5) at cycle
+       4,213 and 4,212, right after port 0 was enabled. They were the only
+       failures of seeds 1 to 470, of which 1 to 60 ran all four rounds and
+       the rest the first round alone. After the mend it passes at both
+       seeds and at seeds 1 to 240, though a seed's initial state changes
+       with the design
+   * - ``ct_runt_one_beat``
+     - C-tagged runts of 20, 19 and 18 octets on port 0's express context cut
+       through to port 1, whose VLAN sends them untagged. Each must leave in
+       one beat on the express side with ``tuser`` set, holding its first
+       ``L`` - 8 octets unpadded and then the complement of their FCS, and no
+       assertion may fire. The runts are taken aside at port 1, since they
+       carry no id, and the model must predict each to cut through stomped.
+       A long frame then cuts through on the same context
+     - Stomping and FCS
+     - Fails at seed 82 on the design before the editor mend, where
+       ``EditFirstNotLast`` fired on the first runt (20 octets). With
+       ``+verilator+noassert`` every runt left as the rule says. Passes at
+       seed 82 after the mend
+   * - ``gate_list_length``
+     - ``ADMIN_LIST_LENGTH`` must read back bits [8:0] as written (272 and
+       0x118). A change with 272 entries or one more than the build's list
+       size must be refused with ``CONFIG_ERR`` alone, and one at the list
+       size must run with ``OPER_LIST_LENGTH`` equal to it. It runs on both
+       builds
+     - Gate registers, Config change
+     - Fails at seed 83 on the reduced build before the register mend, where
+       272 read back as 0x010. Passes at seed 83 on the full build before
+       the mend and on both builds after it
+   * - ``gate_lead_bit31``
+     - ``GATE_SETUP_LEAD`` resets to 2,048 and reads back bits [30:0] of
+       every write, bit 31 as 0, also for a write of the top byte lane alone.
+       With a lead of all ones written, a change with base time 0 and a
+       1 ms cycle must be scheduled at the first cycle start at least
+       0x7FFFFFFF ns after the request
+     - Gate registers, Config change
+     - Fails at seed 80 on the design before the mend, where a write of
+       0xFFFFFFFF read back 0xFFFFFFFF. Passes at seed 80 after it
 
 Cut-through
 -----------
