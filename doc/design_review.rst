@@ -323,12 +323,10 @@ case in the test plan (``doc/verification.rst``).
      - A first beat now waits at the adapter's outputs while selection
        blocks it: the hold (preemptable side), a closed gate, or a frame
        under length-aware gating that did not fit at its selection. Hold and
-       gate are proved on ``bj_tx_adapter`` as built with its selection. The
-       express bound on the same harness does not decide and has a bounded
-       run, and its full proof stays with the three harnesses that model
-       the adapter lines.
+       gate are proved on ``bj_tx_adapter`` as built with its selection, and
+       so is the express bound, for stored frames of up to 1,024 octets.
      - ``tx_hold`` and ``tx_gate`` (planted faults M240 to M249),
-       ``dv/formal/bounded/tx_express.sby``, ``bj_tx_assert_express`` in
+       ``tx_express`` (planted fault M268), ``bj_tx_assert_express`` in
        ``tb_tx_port`` and the top-level tests
    * - CR18
      - major

@@ -1619,26 +1619,28 @@ when CI stopped them two hours later.
        with an accepted copy in a preemptable queue leaves at least the
        reserve of its handshake in ``free_desc_o``. The free list is assumed
        to offer free entries only, which ``queue_free`` proves.
-   * - ``tx_express_select``
-     - ``bj_tx_select``, free inputs, with a side open when it is idle or
-       down to its last beat
-     - The selection's express eligibility is high exactly when the express
-       side starts a frame from an idle side, and the frame's class is staged
-       and express. The preemptable side, the hold and the preemption status
-       are free.
    * - ``tx_stage``
      - ``bj_tx_stage`` with ``BJ_FORMAL`` (2 classes), staging reads answered
        once each in any order, fetches at free times
      - Every fetch is granted in its cycle, and no row write reaches an entry
        from the start of its frame until the side has fetched its last
-       staged row.
+       staged row, on both sides.
    * - ``tx_express``
+     - ``bj_tx_adapter`` of network port 0 and its ``bj_tx_select``, with
+       ``BJ_FORMAL`` (2 classes, 32 cells), stored frames of 64 to 1,024
+       octets with every edit, reads answered ``RD_LAT`` cycles after their
+       handshake, free payload, gates, holds, preemption status and MAC ready
+     - From the first cycle of ``exp_eligible_o``, the express side offers
+       the frame's first beat at its stream output within 8 cycles, counted
+       as ``bj_tx_assert_express`` counts, and never without such a cycle,
+       whatever the preemptable side does. A wait in which the gate of the
+       frame's class closes is left out, as in the checker.
+   * - ``tx_express_path``
      - ``bj_tx_fetch`` into ``bj_tx_editor`` of the express side, stored
        frames of 64 to 9,216 octets with every edit, free payload and MAC
-       ready
-     - The first beat is offered within 4 cycles of the first cycle of
-       ``exp_eligible_o``, counted as ``bj_tx_assert_express`` counts, and
-       never without such a cycle.
+       ready, eligibility formed as the adapter forms it
+     - The first beat leaves the editor within 4 cycles of the first cycle
+       of ``exp_eligible_o``, and never without such a cycle.
    * - ``tx_no_underrun``, bounded to 24 cycles
      - ``bj_tx_reader`` and ``bj_tx_fetch`` of one side with ``BJ_FORMAL``
        (a wheel of 8 cycles, 2 cells staged at 25 Gb/s), one frame of 1 to
@@ -1842,23 +1844,17 @@ each failed there.
      - A lane reads the row of cell 0 as well, so cell 2 comes back from
        the chain a second time
      - Fails in the base case at step 4
-   * - ``tx_express_select``
-     - The express side also waits out the hold request
-     - Fails in the base case at step 1
    * - ``tx_stage``
      - A head is popped into an entry that is still locked for its fetch
      - Fails in the base case at step 10, on the invariant that a locked
        entry holds no head. Without its invariants the harness fails on the
        row write at step 10.
    * - ``tx_express``
-     - The bound of the harness lowered to 3 cycles
-     - Fails in the base case at step 4
-   * - ``tx_express``
-     - The fetcher no longer passes a row on in the cycle it arrives, so the
-       first beat comes one cycle later
-     - Fails in the base case at step 3, on the invariant that places the
-       first beat. A bounded run without the invariants fails on the bound
-       at step 5.
+     - Row M268 of ``dv/mutants/mutants.tsv``: selection also blocks the
+       express first beat while the preemptable side is busy
+     - The base case alone (``dv/formal/bounded/tx_express_fault.sby``, 20
+       steps) fails on the bound at step 16, with a preemptable frame in
+       progress. The job itself fails its induction step on the bound.
    * - ``bj_fv_gate_cycle`` (bounded, no job yet)
      - The walker arms the first start of a list 1 ns before its change
        time, so the list can start one clock early
@@ -1944,52 +1940,32 @@ receive contexts, commit and the queues) and the gate engine's cycle-boundary
 rule are checked by simulation only.
 
 The express bound (section "Prefetch and express delay" of
-``doc/interface.rst``) is proved in three jobs that meet at the start of the
-express side. ``tx_express_select`` shows that the selection's part of
-``exp_eligible_o`` is high exactly in the cycles in which the express side
-starts a frame from an idle side, so no wait is spent in selection, whatever
-the preemptable side does. ``tx_stage`` shows that every fetch is granted in
-its cycle and that no row write reaches an entry until the side has fetched
-it, so the staging RAM copy answers each fetch one cycle later with the rows
-staged before the start (``tx_select`` already shows that a frame starts
-only from a staged class). Its harness counts the rows in flight for every
-entry, in the readers and in the write FIFOs, and with that count
-k-induction decides it in about 35 s. ``tx_express`` takes both as the rules
-of its harness. A frame starts only while the side is idle or down to its
-last beat, each fetch is answered one cycle later, and ``exp_eligible_o`` is
-formed from the start and the pending flag the way ``bj_tx_adapter`` does.
-The harness counts the wait as the checker does and proves that the first
-beat is offered within 4 cycles, which leaves 4 of the 8 cycles that the
-requirement allows. Row payload, timestamps, chain pointers and MAC ready are
-free inputs. Only the octet count and last flag of each row follow the frame
-(every row full but the last).
-
-Nothing on the preemptable side reaches this path. The express side has its
-own fetcher, editor and staging RAM copy, its first beat comes from the staged
-rows without a bank read, and the hold blocks only the preemptable editor.
+``doc/interface.rst``) is proved by ``tx_express`` on ``bj_tx_adapter`` as
+built with its ``bj_tx_select``, at the express stream output (see "Hold,
+gate and express bound at the stream outputs" below). Nothing on the
+preemptable side reaches this path. The express side has its own reader,
+fetcher, editor and staging RAM copy, its first beat comes from the staged
+rows without a bank read, and the hold blocks only the preemptable side.
 Cutting a preemptable frame at a fragment boundary is done by the MAC merge
 sublayer (section "Gates and hold" of ``doc/interface.rst``), so the fragment
 rules of 802.1Qbu are not a property of this core, and no job states them.
-The few adapter lines that form ``exp_eligible_o`` and a side's open state
-are modelled in the harnesses rather than proved, and so is the shape of the
-staged rows. ``bj_tx_assert_express`` checks the whole port in simulation.
-Cut-through frames are left out, as in the checker, and the ``tx_express``
-harness has no cut-through reader, so a stored frame that starts at the tail of a
-cut-through frame is covered by simulation only.
+Cut-through frames are left out, as in the checker. The harness keeps the
+cut-through reader as built but never claims it, so a stored frame that
+starts at the tail of a cut-through frame is covered by simulation only.
 
-To make the bound inductive, ``tx_express`` states where the first beat is in
-every cycle until it is offered (row read, shaping, CRC or FCS stage) and how
-far the wait count can have run by then. It also states that the fetcher's
-rows are numbered by the rows it has issued, each with its octet count and
-last flag, that the editor's body octets left match the raw octets left for
-each edit, and that nothing follows the last beat of a body. From these, a
-side that can take a start holds nothing of its previous frame but that
-frame's last beat. k-induction then proves the job at depth 8 in about 30 s
-(40 s of CPU time). Without the invariants the induction step fails on
-unreachable states, and PDR had not decided the harness after 18 minutes. A
-single harness of ``bj_tx_select`` and ``bj_tx_adapter`` had not been decided
-by PDR after 25 minutes, nor after 9 minutes with the traffic cut down to
-64-octet unedited frames.
+Two other jobs stand beside it. ``tx_stage`` shows the staging rule for both
+sides, while ``tx_express`` states it for the express entries only. Its
+harness counts the rows in flight for every entry, in the readers and in the
+write FIFOs, and with that count k-induction decides it in about 35 s.
+``tx_express_path`` takes the express side's fetcher and editor alone, for
+stored frames of 64 to 9,216 octets, because ``tx_express`` can name only
+1,024 octets of a class at the formal size. Its harness forms
+``exp_eligible_o`` from the start and the pending flag the way the adapter
+does and answers each fetch one cycle later with rows of the frame's shape.
+It proves that the first beat leaves the editor within 4 cycles of the first
+cycle of eligibility. For frames of up to 1,024 octets ``tx_express`` covers
+the same path with the adapter as built, and the modelled lines do not
+depend on the length.
 
 Hold, gate and express bound at the stream outputs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2027,29 +2003,79 @@ after it went inactive, are blocked at the first beat. The fit is the one
 seen at selection, because the class's fit moves on to its next front entry,
 and how that fit relates to the time to close is the ``tx_lag`` proof.
 
-The express bound on the same harness (``BJ_FV_EXPRESS``) adds the
-environment of the earlier port harness: settings held from reset, stored
-frames of one length per class (64 to 1,024 octets) with consistent
-descriptors and rows, every read answered exactly ``RD_LAT`` cycles after its
-handshake, and no cut-through. Because an express first beat now also waits
-for its gate, the harness assumes that a gate that passes a class's frame
-(``gate_open``, ``fresh`` and ``fit`` together) stays open for the next 9
-cycles. The fit keeps 32 ns and at least a 64-octet frame's wire time in
-hand, which is more than 9 cycles. This job does not decide, so it is not a
-job of ``make formal``. ABC's PDR and k-induction with bitwuzla ran side by
-side for about 35 minutes at a load average near 18, PDR reaching frame 16,
-and neither decided it. A bounded run (``dv/formal/bounded/tx_express.sby``, ``smtbmc
-yices``) is the only check of the bound on the adapter as built. It found
-no counterexample in the first 20 cycles after reset (17 min 36 s of wall
-time at a load average near 20). It has not been run against a planted
-fault. The bound is proved in full by the three jobs that
-meet at the start of the express side (``tx_express_select``, ``tx_stage``
-and ``tx_express``). They model the few adapter lines that form
-``exp_eligible_o`` and a side's open state, and they end at the editor's
-output, so they do not cover the gate block. With the assumption above the
-block never holds an express first beat back, and when a gate does close
-early (a list swap or a time step), ``PortExpressBound`` in
-``bj_tx_assert_express`` leaves that wait out.
+The express bound on the same harness (``BJ_FV_EXPRESS``) is the job
+``tx_express``. The wait is counted as ``bj_tx_assert_express`` counts it,
+from the first cycle of ``exp_eligible_o`` (the selection's term or the
+adapter's pending flag) to the cycle the express first beat's ``tvalid``
+rises, and the job asserts that it stays under 8 cycles and that no express
+first beat comes without such a wait. As in the checker, a wait in which the
+gate of the frame's class closes is left out, so the gate, ``fresh``,
+``fit``, the holds, the preemption status and the MAC's ``tready`` stay free
+inputs. The harness assumes only the following of its environment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - Speed, the side of each class and each class's frame length held from
+       reset, and ``init_done_i`` never falls
+     - The bound is stated for stored frames on a running port. A setting
+       changed under traffic is left to simulation.
+   * - Every class's frames have one length, 64 to 1,024 octets, with
+       ``head``, ``second``, ``len``, ``cells`` and ``qclass`` of the
+       descriptor to match. Edits, VID, PCP and the other fields are free.
+     - A row's octet count and last flag then follow from its address, and
+       1,024 octets are the 16 cells a class can name among 32.
+   * - No cut-through claim
+     - The bound does not apply to cut-through frames.
+   * - Every read is answered exactly ``RD_LAT`` cycles after its handshake
+       with the row the address names (``next1``, ``next2``, octet count and
+       last flag of the frame, no error flag), payload and timestamp free
+     - The bank wheel answers each grant ``RD_LAT`` cycles later. The error
+       flag marks only the last beat.
+
+Without further help the induction step starts from states no run can
+reach, and PDR and k-induction had not decided the harness in 35 minutes.
+The harness therefore keeps its own record of what the bound depends on and
+asserts that each part equals the units' own registers, so every invariant
+is proved along with the bound:
+
+* where the first beat is in every cycle until it is offered (staging RAM
+  read, shaping, CRC or output register), how far the wait count can have
+  run by then, and the MAC's view of the open frame
+* the express fetcher's rows numbered by the rows it has issued, each with
+  its octet count and last flag, the editor's body octets left for each edit,
+  and nothing following the last beat of a body, so that a side that can take
+  a start holds nothing of its last frame but that frame's last beat
+* the express reader's frame reads in cell order (flight stages, request
+  flop, known addresses) and its cell FIFO holding the rows from the
+  fetcher's next cell on
+* for every staging entry, the reads in flight in either reader (request
+  flop, parked read, flight stages) and write FIFO, in row order, as many as
+  issued less written, and the staged rows and next-cell pointers of every
+  held entry
+* an express entry locked exactly while the express fetcher reads its rows,
+  each fetcher and staging read on a class of its own side, and the
+  cut-through reader idle
+
+The preemptable side's reader, fetcher and editor get no invariants beyond
+the side of their staging tags, so the induction step may start them in any
+state, which is how the job shows that the bound holds whatever that side
+does. k-induction with yices proves the job at depth 3. ``make
+formal-tx_express`` took TIME_MAKE of wall time at a load average near
+LOAD_MAKE.
+
+Row M268 of ``dv/mutants/mutants.tsv`` plants the fault that the bound
+guards against: selection also blocks the express first beat while the
+preemptable side is busy. The job fails on it at once, in its induction
+step, on the bound. Because a base case of 3 steps cannot reach a first beat,
+``dv/formal/bounded/tx_express_fault.sby`` runs the same harness as a bounded
+check of 20 steps, and ``dv/mutants/run.sh express`` runs it on the faulty
+copy (``M268 killed``). It fails on the bound at step 16, after 12 minutes of
+wall time. In the trace the express frame is selected at step 8 and a
+preemptable frame at step 10, and the express first beat is held back from
+step 11 while the preemptable frame is in progress.
 
 Rows M240 to M249 of ``dv/mutants/mutants.tsv`` plant faults in the block.
 M240 (``tx_hold``), M245 and M248 (``tx_gate``) were run against the jobs

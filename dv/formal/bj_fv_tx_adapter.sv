@@ -209,7 +209,10 @@ module bj_fv_tx_adapter
 
 `ifdef BJ_FV_EXPRESS
   // Settings held from reset, stored frames of one length per class, and no
-  // cut-through
+  // cut-through. The bound is stated for stored frames, and a setting changed
+  // under traffic is left to simulation. One length per class lets a row's
+  // octet count follow from its address, and 1,024 octets are the 16 cells
+  // that a class can name at the formal size.
   bj_speed_e speed_q;
   logic [NUM_CLASSES-1:0] preempt_q;
   logic [NUM_CLASSES-1:0][LEN_W-1:0] len_q;
@@ -258,8 +261,9 @@ module bj_fv_tx_adapter
     return {cls, IndexW'(index)};
   endfunction
 
-  // Read model: every stream answers RD_LAT cycles after the handshake, with
-  // the row of the frame that the address names
+  // Read model: every stream answers RD_LAT cycles after the handshake, as
+  // the bank wheel does, with the row of the frame that the address names.
+  // Rows carry no error flag, which only marks the last beat.
   logic [NUM_SIDES-1:0][RD_LAT-1:0] pipe_valid;
   bj_cell_t [NUM_SIDES-1:0][RD_LAT-1:0] pipe_addr;
 
@@ -705,30 +709,30 @@ module bj_fv_tx_adapter
 
   always_comb begin
     logic [NUM_CLASSES-1:0][1:0][2:0] seen;
-    logic [Order-1:0] ord_valid;
-    logic [Order-1:0][TagW-1:0] ord_tag;
+    logic [Order-1:0] order_valid;
+    logic [Order-1:0][TagW-1:0] order_tag;
     logic [2:0] row;
     if (rst_ni) begin
       for (int s = 0; s < NUM_SIDES; s++) begin
         seen = '0;
         for (int k = 0; k < 2; k++) begin
-          ord_valid[k] = 32'(fifo_count[s]) > k;
-          ord_tag[k] = fifo_tag[s][k];
+          order_valid[k] = 32'(fifo_count[s]) > k;
+          order_tag[k] = fifo_tag[s][k];
         end
         for (int i = 0; i < RD_LAT; i++) begin
-          ord_valid[2+i] = flight_stage[s][RD_LAT-1-i];
-          ord_tag[2+i] = flight_tag[s][RD_LAT-1-i];
+          order_valid[2+i] = flight_stage[s][RD_LAT-1-i];
+          order_tag[2+i] = flight_tag[s][RD_LAT-1-i];
         end
-        ord_valid[2+RD_LAT] = slot_stage[s];
-        ord_tag[2+RD_LAT] = slot_tag[s];
-        ord_valid[3+RD_LAT] = park[s];
-        ord_tag[3+RD_LAT] = park_tag[s];
+        order_valid[2+RD_LAT] = slot_stage[s];
+        order_tag[2+RD_LAT] = slot_tag[s];
+        order_valid[3+RD_LAT] = park[s];
+        order_tag[3+RD_LAT] = park_tag[s];
         for (int k = 0; k < Order; k++) begin
-          if (ord_valid[k]) begin
-            row = 3'(`FV_S.written_q[ord_tag[k][IdxW+1]][ord_tag[k][IdxW]])
-                + seen[ord_tag[k][IdxW+1]][ord_tag[k][IdxW]];
-            assert (ord_tag[k][IdxW-1:0] == row[IdxW-1:0]);
-            seen[ord_tag[k][IdxW+1]][ord_tag[k][IdxW]] += 3'd1;
+          if (order_valid[k]) begin
+            row = 3'(`FV_S.written_q[order_tag[k][IdxW+1]][order_tag[k][IdxW]])
+                + seen[order_tag[k][IdxW+1]][order_tag[k][IdxW]];
+            assert (order_tag[k][IdxW-1:0] == row[IdxW-1:0]);
+            seen[order_tag[k][IdxW+1]][order_tag[k][IdxW]] += 3'd1;
           end
         end
       end

@@ -6,9 +6,10 @@
 // last flag of each row follow the frame, every other row and payload bit is
 // free. We count the wait exactly as bj_tx_assert_express does and show that
 // the first beat is offered within Bound cycles of the first cycle in which
-// the port reports the frame as eligible or pending.
+// the port reports the frame as eligible or pending. Frames run to 9,216
+// octets here, beyond the 1,024 that the adapter harness can name.
 
-module bj_fv_tx_express
+module bj_fv_tx_express_path
   import bj_pkg::*;
 #(
     parameter int Bound = 4
@@ -184,8 +185,8 @@ module bj_fv_tx_express
     end
   end
 
-  // The port's exp_eligible_o, with the selection's term as proved by
-  // tx_express_select
+  // The port's exp_eligible_o, formed as bj_tx_select and bj_tx_adapter form
+  // it, which tx_express proves on the units for frames up to 1,024 octets
   logic eligible;
   assign eligible = (start_i && !busy_q) || (pending_q && !(prev && !tx_ready_i) && !frame);
 

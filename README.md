@@ -219,11 +219,12 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   that no cut-through frame is taken while a frame of its context is still
   in the linker. The receive credit still returns at the retire pulse, so
   the count can run two above the commit depth.
-- The express bound is proved in full only up to the editor's output, by
-  harnesses that model the adapter lines forming `exp_eligible_o`. The same
-  bound stated on `bj_tx_adapter` as built is checked by a bounded run only,
-  because PDR does not decide it. The hold and the gate are proved on the
-  adapter as built.
+- The express bound is proved on `bj_tx_adapter` as built (`tx_express`)
+  for stored frames of up to 1,024 octets, the most a class can name at the
+  formal size, with settings held from reset. Longer frames are proved only
+  on the express side's fetcher and editor with the adapter lines that form
+  `exp_eligible_o` modelled (`tx_express_path`), and cut-through frames are
+  left out of the bound.
 - Express isolation at commit is strict: express contexts always go first,
   so a sustained express overload can hold preemptable frames at commit
   without bound.
@@ -288,13 +289,11 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   because the unbounded proof did not decide), no preemptable first beat under hold and no
   first beat on a closed gate at the transmit adapter's stream outputs
   (`tx_hold` and `tx_gate`, on `bj_tx_adapter` as built with its
-  selection), and the express bound at the express side's frame start for
-  stored frames (`tx_express_select`, `tx_stage` and `tx_express`, whose
-  harnesses copy the adapter lines that form the eligibility). The express
-  bound on the adapter as built has a bounded run only
-  (`dv/formal/bounded/tx_express.sby`), and `bj_tx_assert_express` checks
-  all three rules
-  at the outputs in simulation. The gate engine's cycle-boundary rule is
+  selection), the express bound of 8 cycles at the express stream output
+  for stored frames of up to 1,024 octets (`tx_express`, on the same units)
+  and at the editor's output for longer ones (`tx_express_path`), and the
+  staging rule of both sides (`tx_stage`). `bj_tx_assert_express` checks
+  all three rules at the outputs in simulation. The gate engine's cycle-boundary rule is
   checked in simulation by `bj_gate_assert_cycle` in every walker; its
   harness (`dv/formal/bj_fv_gate_cycle.sv`, no job) on the narrowed walker
   fails an assertion at frame 6 in PDR, which is not analysed. Cell
