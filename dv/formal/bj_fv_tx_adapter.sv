@@ -209,10 +209,10 @@ module bj_fv_tx_adapter
 
 `ifdef BJ_FV_EXPRESS
   // Settings held from reset, stored frames of one length per class, and no
-  // cut-through. The bound is stated for stored frames, and a setting changed
-  // under traffic is left to simulation. One length per class lets a row's
-  // octet count follow from its address, and 1,024 octets are the 16 cells
-  // that a class can name at the formal size.
+  // cut-through. The bound is stated for stored frames on a running port, and
+  // a setting changed under traffic is left to simulation. One length per
+  // class lets a row's octet count follow from its address, and 1,024 octets
+  // are the 16 cells that a class can name at the formal size.
   bj_speed_e speed_q;
   logic [NUM_CLASSES-1:0] preempt_q;
   logic [NUM_CLASSES-1:0][LEN_W-1:0] len_q;
@@ -761,7 +761,8 @@ module bj_fv_tx_adapter
           if (32'(fifo_count[s]) > k) begin
             assert (tag_ok(fifo_tag[s][k], preempt_q, s));
             assert (row_ok(fifo_row[s][k], len_i[fifo_tag[s][k][IdxW+1]],
-                           cells[fifo_tag[s][k][IdxW+1]], FRAME_CELLS_W'(fifo_tag[s][k][IdxW-1:0])));
+                           cells[fifo_tag[s][k][IdxW+1]],
+                           FRAME_CELLS_W'(fifo_tag[s][k][IdxW-1:0])));
             assert (fifo_row[s][k].next2 == {fifo_tag[s][k][IdxW+1],
                                              IndexW'(fifo_tag[s][k][IdxW-1:0]) + IndexW'(2)});
           end
