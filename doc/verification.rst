@@ -2036,7 +2036,8 @@ inputs. The harness assumes only the following of its environment.
        flag marks only the last beat.
 
 Without further help the induction step starts from states no run can
-reach, and PDR and k-induction had not decided the harness in 35 minutes.
+reach, and PDR and k-induction with bitwuzla, side by side, had not decided
+the harness after 35 minutes.
 The harness therefore keeps its own record of what the bound depends on and
 asserts that each part equals the units' own registers, so every invariant
 is proved along with the bound:
@@ -2059,10 +2060,10 @@ is proved along with the bound:
   each fetcher and staging read on a class of its own side, and the
   cut-through reader idle
 
-The preemptable side's reader, fetcher and editor get no invariants beyond
-the side of their staging tags, so the induction step may start them in any
-state, which is how the job shows that the bound holds whatever that side
-does. k-induction with yices proves the job at depth 3. ``make
+The preemptable side's editor, its fetcher's rows and its reader's frame
+reads get no invariants. Only its staging reads are placed, as for every
+entry above, and its fetcher is kept to the classes of its side, so the
+induction step may start that side in any other state. k-induction with yices proves the job at depth 3. ``make
 formal-tx_express`` took 51 s of wall time (52 s of CPU time) at a load
 average near 8. With the bound lowered to 4 cycles in a copy of the harness
 the job still proves (81 s), so the first beat is offered within 4 of the 8
