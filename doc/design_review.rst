@@ -326,7 +326,7 @@ case in the test plan (``doc/verification.rst``).
        gate are proved on ``bj_tx_adapter`` as built with its selection, and
        so is the express bound, for stored frames of up to 1,024 octets.
      - ``tx_hold`` and ``tx_gate`` (planted faults M240 to M249),
-       ``tx_express`` (planted fault M268), ``bj_tx_assert_express`` in
+       ``tx_express`` (planted fault M271), ``bj_tx_assert_express`` in
        ``tb_tx_port`` and the top-level tests
    * - CR18
      - major

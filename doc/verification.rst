@@ -1850,7 +1850,7 @@ each failed there.
        entry holds no head. Without its invariants the harness fails on the
        row write at step 10.
    * - ``tx_express``
-     - Row M268 of ``dv/mutants/mutants.tsv``: selection also blocks the
+     - Row M271 of ``dv/mutants/mutants.tsv``: selection also blocks the
        express first beat while the preemptable side is busy
      - The base case alone (``dv/formal/bounded/tx_express_fault.sby``, 20
        steps) fails on the bound at step 16, with a preemptable frame in
@@ -2069,13 +2069,13 @@ average near 8. With the bound lowered to 4 cycles in a copy of the harness
 the job still proves (81 s), so the first beat is offered within 4 of the 8
 cycles that the requirement allows.
 
-Row M268 of ``dv/mutants/mutants.tsv`` plants the fault that the bound
+Row M271 of ``dv/mutants/mutants.tsv`` plants the fault that the bound
 guards against: selection also blocks the express first beat while the
 preemptable side is busy. The job fails on it at once, in its induction
 step, on the bound. Because a base case of 3 steps cannot reach a first beat,
 ``dv/formal/bounded/tx_express_fault.sby`` runs the same harness as a bounded
 check of 20 steps, and ``dv/mutants/run.sh express`` runs it on the faulty
-copy (``M268 killed``). It fails on the bound at step 16, after 12 minutes of
+copy (``M271 killed``). It fails on the bound at step 16, after 12 minutes of
 wall time. In the trace the express frame is selected at step 8 and a
 preemptable frame at step 10, and the express first beat is held back from
 step 11 while the preemptable frame is in progress.
