@@ -2064,8 +2064,7 @@ The preemptable side's editor, its fetcher's rows and its reader's frame
 reads get no invariants. Only its staging reads are placed, as for every
 entry above, and its fetcher is kept to the classes of its side, so the
 induction step may start that side in any other state. k-induction with yices proves the job at depth 3. ``make
-formal-tx_express`` took 51 s of wall time (52 s of CPU time) at a load
-average near 8. With the bound lowered to 4 cycles in a copy of the harness
+formal-tx_express`` took 80 s of wall time at a load average near 5. With the bound lowered to 4 cycles in a copy of the harness
 the job still proves (81 s), so the first beat is offered within 4 of the 8
 cycles that the requirement allows.
 
