@@ -2065,18 +2065,20 @@ reads get no invariants. Only its staging reads are placed, as for every
 entry above, and its fetcher is kept to the classes of its side, so the
 induction step may start that side in any other state. k-induction with yices proves the job at depth 3. ``make
 formal-tx_express`` took 80 s of wall time at a load average near 5. With the bound lowered to 4 cycles in a copy of the harness
-the job still proves (81 s), so the first beat is offered within 4 of the 8
+the job still proves (66 s), so the first beat is offered within 4 of the 8
 cycles that the requirement allows.
 
 Row M271 of ``dv/mutants/mutants.tsv`` plants the fault that the bound
 guards against: selection also blocks the express first beat while the
-preemptable side is busy. The job fails on it at once, in its induction
-step, on the bound. Because a base case of 3 steps cannot reach a first beat,
+preemptable side is busy. On the design before the side opened at its last
+beat's handshake, the job failed on it at once, in its induction step, on
+the bound. Because a base case of 3 steps cannot reach a first beat,
 ``dv/formal/bounded/tx_express_fault.sby`` runs the same harness as a bounded
 check of 20 steps, and ``dv/mutants/run.sh express`` runs it on the faulty
-copy (``M271 killed``). It fails on the bound at step 16, after 12 minutes of
-wall time. In the trace the express frame is selected at step 8 and a
-preemptable frame at step 10, and the express first beat is held back from
+copy (``M271 killed``). It fails on the bound at step 16, after 8 min 43 s of
+wall time. In the trace of the same run before the side opened at its last
+beat's handshake, the express frame is selected at step 8 and a preemptable
+frame at step 10, and the express first beat is held back from
 step 11 while the preemptable frame is in progress.
 
 Rows M240 to M249 of ``dv/mutants/mutants.tsv`` plant faults in the block.
