@@ -2070,9 +2070,8 @@ cycles that the requirement allows.
 
 Row M271 of ``dv/mutants/mutants.tsv`` plants the fault that the bound
 guards against: selection also blocks the express first beat while the
-preemptable side is busy. On the design before the side opened at its last
-beat's handshake, the job failed on it at once, in its induction step, on
-the bound. Because a base case of 3 steps cannot reach a first beat,
+preemptable side is busy. The job fails on it in 10 s, in its induction
+step, on the bound, so ``make formal-tx_express`` reports it as failed. Because a base case of 3 steps cannot reach a first beat,
 ``dv/formal/bounded/tx_express_fault.sby`` runs the same harness as a bounded
 check of 20 steps, and ``dv/mutants/run.sh express`` runs it on the faulty
 copy (``M271 killed``). It fails on the bound at step 16, after 8 min 43 s of
