@@ -247,7 +247,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   | Commit | 77,595 | 100,000 | current |
   | Receive adapter, network port | 48,979 | 60,000 | current |
   | Queue manager | 100,070 | 120,000 | before the descriptor reserve |
-  | Transmit port, network port | 172,878 | 100,000 | burst reader before its row RAM was rounded to 8 rows, a miss |
+  | Transmit port, network port | 127,903 | 100,000 | side opening at its last beat's handshake (commit a0a4b25), a miss |
   | Buffer manager | 349,965 | 300,000 | bank wheel, a miss |
   | Stream filtering | 282,351 | 300,000 | current |
   | Management | 262,234 | 200,000 | before the statistics adder change |
@@ -325,7 +325,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   lines or more over those runs, 124 of 158 covergroup bins hit
   (`doc/verification.rst`). A full run takes well over an hour, so CI does
   not run `make coverage`.
-- Planted faults: 160 rows in `dv/mutants/mutants.tsv`, two waived.
+- Planted faults: 166 rows in `dv/mutants/mutants.tsv`, two waived.
   `make mutants` fails on a survivor, a row that does not build or a time-out.
   In the last full run, in `.ci/run` on the bank wheel, 156 rows were killed,
   M47 is proved equivalent, and M256 and M265 survived and are waived with
@@ -336,15 +336,20 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   It was killed by `tb_tx_port_net` on the same faulted copy, and the row
   now names that test. The wheel's rows (M260 to M264) and the transmit
   rows (M265 to M267) are in the table, and the arbiter's rows M80 and M81
-  and the urgency rows M82 and M83 left it with their lines.
-- Every top-level test of `dv/tests/tests.txt` was run at seeds 101 and 202,
-  outside the suite's, on the RTL before the linked pending count and the
-  first-beat block. Only the three known failures
-  failed, each the way it fails in the suite: `start_align` on port 3's
-  preemptable side at octet 112 (cycle 51,604 at both seeds),
-  `bank_full_order` with 1,314 cells free against its bound of 810, and
-  `ct_latency_worst` at 67 and 66 cycles against 64. `start_align` and
-  `bank_full_order` fail at the same cycle at both seeds, so their stimulus
+  and the urgency rows M82 and M83 left it with their lines. M268 to M273
+  are newer: the transmit side's opening and the preemptable side's yield
+  (M268 to M270), the host stamp (M271), the list length width (M272) and
+  a first-beat block that breaks the express bound (M273, caught by the
+  bounded base case `dv/formal/bounded/tx_express_fault.sby` in about
+  9 minutes). Each was killed when run alone with `dv/mutants/run.sh`.
+- Every top-level test, the 88 of `dv/tests/tests.txt` on the full build
+  and the 3 of `dv/tests/tests_reduced.txt` on the reduced one, was run at
+  seeds 303 and 404, outside the suite's, on the RTL of this tree. At both
+  seeds 89 passed and only two known failures failed, each the way it fails
+  in the suite: `bank_full_order` with admission stopping above its bound of
+  810 free cells (1,362 at cycle 64,114 at both seeds) and
+  `ct_latency_worst` with cut-through copies up to 68 cycles against 64.
+  `bank_full_order` fails at the same cycle at both seeds, so its stimulus
   varies little with the seed.
 - Stream filtering: an identified frame whose own filter is disabled is not
   passed to a wildcard filter. A filter write takes 5 cycles, and a stream
@@ -368,3 +373,28 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   Longer bursts are dropped at receive as `RX_DROP_COMMIT_FULL`.
 - At 65-octet frames a transmit side needs 8 cycles a frame against a wire time
   of 8.7 at 25 Gb/s, so one more cycle in that path would break line rate.
+- A preemptable frame kept back by a hold, or a frame whose close a list
+  swap or a time step moves forward, is still offered on the fit from its
+  own selection.
+- Seen once and not traced: with three more random draws per beat on its
+  network ports, `tb_rx_adapter` failed at seed 1, cycle 34,427, with
+  "replay not finished at idle" in the cut-through ring's replay. The bench
+  as committed makes no such draws and passes. Likewise `tb_time_gate`
+  failed later with "hold did not drop at the swap" when a register check
+  was placed before its list run, so the bench, or the engine, is sensitive
+  to a shift of a few cycles there. The check now runs at the end.
+- The reference model pads a frame whose tag is popped to 60 octets even
+  when it is a runt, which "Stomping and FCS" rules out. `ct_runt_one_beat`
+  takes those frames from the specification instead, and no other test
+  reaches that path.
+- The specification leaves open how long an express head may take to stage
+  while the preemptable side's reads use the same banks
+  (`inactive_express_first` allows 117 cycles after the last beat in, its
+  reading of the staging figures), whether port 8 selects and offers a
+  frame while the host is stopped, and which octets a C-tagged runt of 18
+  or 19 octets uses as its VID and body.
+- `lag_reduced_init` reaches `LagNeverFitsClosed` only from the initial
+  states of seeds 15 and 217 on the RTL they were found on. Any change to
+  the design moves them, so after the mend a scan of seeds 1 to 240 passed
+  as the better sign. The reduced build runs `smoke`, `gate_list_length`
+  and `lag_reduced_init` only, and `make coverage` does not run it.
