@@ -127,6 +127,8 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Mid-frame transmit gaps with all 16 sides starting within 8 cycles | none | 0 over 24 rounds at each of 20 seeds | `start_align` and `start_align_seed1` to `_seed19` |
 | Mid-frame transmit gaps, 9,216-octet frames started together on all ports | none | 0 | `jumbo_start_all` |
 | MAC receive FIFO peak at line rate | 512 octets at 25 Gb/s, 256 below | 65 octets at 25 Gb/s, 23 at 10 Gb/s | `tput_64`, `tput_65`, `tput_imix`, `wheel_spare` |
+| First beats past their gate's close, length-aware gating behind a MAC at line rate, 1 and 2.5 Gb/s | none | 0 of 495 at 1 Gb/s, 0 of 1,420 at 2.5 Gb/s | `lag_close_1g`, `lag_close_2g5` |
+| Preemptable frames started ahead of a staged express frame, preemption inactive | none beyond the frame in flight | 0 in 8 rounds | `inactive_express_first` |
 | Express blocking on the modeled wire | | 35 cycles worst | `preempt_suspend` |
 | Shaped rate, 2 Gb/s idle slope on a 10 Gb/s port, 64,000 cycles | within the idle slope | 400,088 bits against 400,000 (100.022 %) | `cbs` |
 | Shaped class beside a lower class that can't be preempted | every selection follows the credit | 632 selections as the replayed credit gives, 79 bursts after a lower frame | `cbs_blocked` |
