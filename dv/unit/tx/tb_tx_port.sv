@@ -105,6 +105,7 @@ module tb_tx_port
   bit line_sink = 1'b0;
   // A wire sink at the port speed takes a beat only once the wire has sent
   // every octet before it, preamble and gap included
+  int start_delay = 0;
   bit wire_sink = 1'b0;
   real wire_bits_per_cycle = BitsPerCycle;
   real wire_debt[NUM_SIDES];
@@ -1117,22 +1118,11 @@ module tb_tx_port
     sink_ready = '0;
     mgmt_tready = 1'b0;
 
-    // An empty entry keeps an unreset descriptor. Give every entry one whose
-    // sent length wraps L' + 20 to zero, then close every gate with time to
-    // close 0: no check may fire, because no entry is held.
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      for (int e = 0; e < 2; e++) begin
-        dut.u_adapter.u_stage.desc_q[c][e] = '0;
-        dut.u_adapter.u_stage.desc_q[c][e].len = LEN_W'((1 << LEN_W) - 20);
-        dut.u_adapter.u_stage.desc_q[c][e].edit = EDIT_KEEP;
-      end
-    end
     wait_cycles(5);
     rst_n <= 1'b1;
-    wait_cycles(5);
-    gate.ttc <= '0;
-    wait_cycles(10);
-    gate_default();
+
+    // A later start moves every random exchange below by that many cycles
+    if ($value$plusargs("start_delay=%d", start_delay)) wait_cycles(start_delay);
 
     // Nothing moves before init_done
     enqueue(1, 0, 64, EDIT_KEEP);
@@ -1142,13 +1132,31 @@ module tb_tx_port
 
     if (DutPort == MGMT_PORT) base_tests();
     else schedule_tests();
+
+    // An empty entry keeps an unreset descriptor. Give every idle entry one
+    // whose sent length wraps L' + 20 to zero, then close every gate with
+    // time to close 0: no check may fire, because no entry is held.
+    wait_idle();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int e = 0; e < 2; e++) begin
+        if (!dut.u_adapter.u_stage.valid_q[c][e]) begin
+          dut.u_adapter.u_stage.desc_q[c][e] = '0;
+          dut.u_adapter.u_stage.desc_q[c][e].len = LEN_W'((1 << LEN_W) - 20);
+          dut.u_adapter.u_stage.desc_q[c][e].edit = EDIT_KEEP;
+        end
+      end
+    end
+    gate.ttc <= '0;
+    wait_cycles(10);
+    gate_default();
     // Frames longer than their staged cells are read at consecutive visits
     if (burst_reads == 0) $fatal(1, "no read was granted at the visit after its last");
     $display("%s: %0d reads at the visit after the last", TbName, burst_reads);
     if (DutPort == MGMT_PORT && select_checks == 0) $fatal(1, "no joint selection was timed");
     $display("%s: %0d first beats timed after %0d joint selections", TbName, select_checks,
              joint_starts);
-    $display("PASS %s: %0d checks", TbName, checks);
+    if (start_delay != 0) $display("PASS %s_delay%0d: %0d checks", TbName, start_delay, checks);
+    else $display("PASS %s: %0d checks", TbName, checks);
     $finish;
   end
 
