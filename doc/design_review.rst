@@ -395,6 +395,14 @@ case in the test plan (``doc/verification.rst``).
        of the setup lead is not written.
      - ``gate_list_length_reduced``, ``gate_lead_bit31``, ``tb_gate_regs``,
        ``tb_time_gate``, planted fault M272
+   * - CR25
+     - critical
+     - A class turns express while its next frame is being staged on the
+       preemptable read stream, and a cell of that frame is read once on
+       each side, which would free it before its last reader.
+     - Not fixed. The cause in the staging block's status-change path is
+       not traced.
+     - ``tb_tx_port_net_delay15`` (fails, known issue)
    * - RV5
      - critical
      - 64-octet frames into a 25 Gb/s egress wait a whole wheel turn per

@@ -186,6 +186,14 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
     change times within reach. After the second step port 7 holds about
     3.5 us past its restart where the model releases. The engine before the
     lap counts fails in the same cycle, and the cause is not found.
+  - `tb_tx_port_net_delay15`: the network transmit bench started 15 cycles
+    later. Class 6 turns express while its second staging entry is being
+    staged on the preemptable read stream, and one of that frame's cells is
+    then read once on each side. A second read of a cell would count twice
+    towards its fanout and free it early. The bench at its usual start
+    passes, and the cause in the staging block's status-change path is not
+    traced. It was found when an earlier check shifted the bench by those
+    15 cycles.
   - `bank_full_order`: admission stops filling the buffer with 1,314 cells
     free, against at most 810 by the specification's headroom, margin and
     reserves, so the test never reaches its full-buffer start.
