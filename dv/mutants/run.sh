@@ -9,7 +9,21 @@ jobs=${JOBS:-4}
 mkdir -p "$work"
 units=" $* "
 
+# A copy with its build takes up to half a gigabyte, so each is deleted once
+# judged, keeping its logs in logs/; the compiler cache is shared
 run_one() {
+  judge_one "$@"
+  dir=$WORK/$1
+  mkdir -p "$WORK/logs"
+  for log in build.txt run.log equiv.log; do
+    [ -f "$dir/$log" ] && mv "$dir/$log" "$WORK/logs/$1.$log"
+  done
+  [ -f "$dir/build/formal/${6#formal:}/logfile.txt" ] && [ "${6%%:*}" = formal ] &&
+    mv "$dir/build/formal/${6#formal:}/logfile.txt" "$WORK/logs/$1.formal.txt"
+  rm -rf "$dir"
+}
+
+judge_one() {
   id=$1; file=$2; line=$3; old=$4; new=$5; test=$6
   dir=$WORK/$id
   rm -rf "$dir"; mkdir -p "$dir"
@@ -90,7 +104,7 @@ PY
     echo "$id killed"
   fi
 }
-export -f run_one
+export -f run_one judge_one
 export WORK=$work
 # Most of a copy's generated C++ is the same as the first copy's of the same
 # bench, so a compiler cache saves about half of every later build
