@@ -134,7 +134,7 @@ While the registered ``preempt_active_i`` is low, a side selects only when the
 other side has nothing in flight. In flight (``flight_q`` in the adapter)
 runs from the selection to the handshake of the frame's own last beat. The
 preemptable side also yields while any express class is ready in every
-respect that does not depend on the preemptable side (``exp_ready`` in
+respect that does not depend on the preemptable side (``ready[SIDE_EXP]`` in
 ``bj_tx_select``: staged, gate open, fresh, credit and fit). That includes an
 express class that waits only because the preemptable frame is still in
 flight. A side selects its next frame in the cycle its own last beat is

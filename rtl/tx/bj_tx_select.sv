@@ -43,8 +43,8 @@ module bj_tx_select
   logic sw_hold_q;
   logic active_q;
   logic hold_req;
+  logic [NUM_SIDES-1:0][NUM_CLASSES-1:0] ready;
   logic [NUM_SIDES-1:0][NUM_CLASSES-1:0] eligible;
-  logic [NUM_CLASSES-1:0] exp_ready;
   logic [NUM_SIDES-1:0] side_open;
   logic [NUM_SIDES-1:0] lag_off;
   logic [NUM_SIDES-1:0] fit_q;
@@ -68,25 +68,17 @@ module bj_tx_select
   assign lag_off[SIDE_EXP] = 1'b0;
   assign lag_off[SIDE_PRE] = active_q;
 
-  // Eligibility per side and class
+  // Readiness in every respect the other side can't change, then eligibility
   always_comb begin
     for (int s = 0; s < NUM_SIDES; s++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        eligible[s][c] = init_done_i && staged_i[c] && gate_open_i[c] && fresh_i[c]
-            && credit_ok_i[c] && (fit_i[c] || lag_off[s])
-            && (32'(preempt_i[c]) == s) && open_i[s]
+        ready[s][c] = init_done_i && staged_i[c] && gate_open_i[c] && fresh_i[c]
+            && credit_ok_i[c] && (fit_i[c] || lag_off[s]) && (32'(preempt_i[c]) == s);
+        eligible[s][c] = ready[s][c] && open_i[s]
             && (active_q || !flight_i[1-s])
             && !(busy_i[1-s] && busy_class_i[1-s] == CLASS_W'(c))
             && !(prev_i[1-s] && prev_class_i[1-s] == CLASS_W'(c));
       end
-    end
-  end
-
-  // Express classes ready in every respect the other side can't change
-  always_comb begin
-    for (int c = 0; c < NUM_CLASSES; c++) begin
-      exp_ready[c] = init_done_i && staged_i[c] && gate_open_i[c] && fresh_i[c]
-          && credit_ok_i[c] && fit_i[c] && !preempt_i[c];
     end
   end
 
@@ -95,7 +87,7 @@ module bj_tx_select
   // frame in flight. Otherwise a preemptable side that selects on its own last
   // beat stays in flight and keeps the express side out for its whole backlog.
   assign side_open[SIDE_EXP] = open_i[SIDE_EXP];
-  assign side_open[SIDE_PRE] = open_i[SIDE_PRE] && !hold_req && (active_q || !(|exp_ready));
+  assign side_open[SIDE_PRE] = open_i[SIDE_PRE] && !hold_req && (active_q || !(|ready[SIDE_EXP]));
 
   // Strict priority, class 7 first
   always_comb begin
@@ -143,7 +135,7 @@ module bj_tx_select
     `BJ_ASSERT(SelStartFits, start_o[s] && !lag_off[s] |-> fit_i[start_class_o[s]])
     `BJ_ASSERT(SelAloneWhenInactive, start_o[s] && !active_q |-> !flight_i[1-s])
   end
-  `BJ_ASSERT(SelPreYieldsWhenInactive, start_o[SIDE_PRE] && !active_q |-> exp_ready == '0)
+  `BJ_ASSERT(SelPreYieldsWhenInactive, start_o[SIDE_PRE] && !active_q |-> ready[SIDE_EXP] == '0)
   `BJ_ASSERT(
       SelStartsDiffer,
       !(start_o[SIDE_EXP] && start_o[SIDE_PRE] && start_class_o[SIDE_EXP] == start_class_o[SIDE_PRE]))
