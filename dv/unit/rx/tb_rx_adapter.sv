@@ -109,6 +109,7 @@ module tb_rx_adapter;
   // Knobs per phase
   bit strict_ready = 1'b0;
   int gap_pct = 0;
+  int stir = 0;
   int wr_stall_pct = 0;
   int wr_stall_max = 1;
   int hdr_stall_pct = 0;
@@ -690,6 +691,8 @@ module tb_rx_adapter;
             beat_idx[s] = 0;
           end
           if (cur[s] != null) begin
+            // Extra draws shift the random sequence (+stir=N)
+            repeat (stir) void'($urandom);
             if (pause_left[s] > 0) begin
               pause_left[s]--;
               paused_mid[s] = pause_left[s] != 0;
@@ -1179,6 +1182,7 @@ module tb_rx_adapter;
     int   err_trunc_bit;
     Frame f;
 
+    if (!$value$plusargs("stir=%d", stir)) stir = 0;
     rx_valid = '0;
     rx_beat = '0;
     rx_host = '0;
