@@ -174,6 +174,7 @@ module tb_rx_adapter;
   int ct_claims = 0;
   int ct_claims_queued = 0;
   int ct_claims_gone = 0;
+  int ct_replay_tails = 0;
   int ct_done_err = 0;
   int ct_unsettled = 0;
   int ct_settle_lag = 0;
@@ -748,6 +749,21 @@ module tb_rx_adapter;
     bit tuser = errors && $urandom_range(14, 0) == 0;
     return make_frame(n, $urandom_range(1, 0), $urandom_range(7, 0), bad, tuser);
   endfunction
+
+  // A replay claimed far behind the ingress trails the frame's last beat by
+  // up to 62 cycles, so it can outlast the phase's end records and retires.
+  // We give the claimed frames one cycle per beat still to carry, plus the
+  // claim's two cycles to beat 0, and count the replays that needed it.
+  task automatic replay_wait();
+    int left = 3;
+    int waited = 0;
+    foreach (ct_claimed[i]) left += beats_of(ct_claimed[i].f) - ct_claimed[i].next;
+    if (ct_claimed.size() != 0) ct_replay_tails++;
+    while (ct_claimed.size() != 0 && waited < left) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
 
   task automatic idle_wait();
     int guard = 0;
@@ -1388,9 +1404,10 @@ module tb_rx_adapter;
     for (int k = 0; k < 40; k++) tx_q[0].push_back(make_frame($urandom_range(1100, 3000), 1'b0, 0,
                                                                 1'b0, 1'b0));
     idle_wait();
+    replay_wait();
     check(ct_claimed.size() == 0, "replay not finished at idle");
-    $display("phase replay: %0d claims, %0d too late, %0d checks", ct_claims, ct_claims_gone,
-             checks);
+    $display("phase replay: %0d claims, %0d too late, %0d still running at idle, %0d checks",
+             ct_claims, ct_claims_gone, ct_replay_tails, checks);
 
     // Every case was reached
     err_oversize_bit = stat_bit("err_oversize");
