@@ -86,6 +86,8 @@ define write_tests
 	@echo "tb_fwd_learn_seed2 900 $(1)/unit/tb_fwd_learn/Vtb_fwd_learn $(RUN_FLAGS) +verilator+seed+2 +seed=2" >> $(2)
 	@echo "tb_fwd_learn_seed8 900 $(1)/unit/tb_fwd_learn/Vtb_fwd_learn $(RUN_FLAGS) +verilator+seed+8 +seed=8" >> $(2)
 	@echo "tb_fwd_learn_seed9 900 $(1)/unit/tb_fwd_learn/Vtb_fwd_learn $(RUN_FLAGS) +verilator+seed+9 +seed=9" >> $(2)
+	@# The receive adapter with one more draw a beat, where a replay outlasts its phase
+	@echo "tb_rx_adapter_stir1 900 $(1)/unit/tb_rx_adapter/Vtb_rx_adapter $(RUN_FLAGS) +verilator+seed+1 +stir=1" >> $(2)
 	@grep -v '^\s*#' dv/tests/tests.txt | grep -v '^\s*$$' | while read -r name seed cycles run; do \
 	  echo "$${run:-$$name} 1500 $(1)/top/Vtb_top $(RUN_FLAGS) +verilator+seed+$$seed +TEST=$$name +SEED=$$seed +CYCLES=$$cycles" >> $(2); done
 endef

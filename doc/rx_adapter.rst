@@ -249,21 +249,32 @@ Verification
 
 ``dv/unit/rx/tb_rx_adapter.sv`` drives both contexts of port 0 with behavioral
 models of the allocator, the bank writes, the header sink and the retire
-source, and checks every row, header, end record and statistic against a
-model of the rules above. It covers frames of 17 to 300 octets, 1,518, 9,216,
-9,217, 9,300 and 9,400 octets, ``tuser``, bad FCS, runts, short frames, every
-drop cause, two truncations, a suspended preemptable frame with express
-frames passing, the length and destination kind of every frame statistic
-(a quarter of the frames are broadcast), and a reset in the middle of a frame on both sides, whose
-tails must come out as FCS errors. On side 0 it also checks the progress
-record in every cycle, and claims frames at random points from the first beat
-to 70 beats in, at most three outstanding. Every stream beat must be the next
-beat of the oldest claimed frame, with its octets, ``last``, ``err`` and
-cell, each claimed frame must be carried whole, and a claim at 63 beats or
-more must carry nothing. The reset in the middle of a frame comes while a
-replay runs, and the stream must be idle during the reset. With ideal sinks and frames of three beats
-or more it requires ``tready`` high on every cycle. The gearbox is checked on
-its own with frames of 1 to 80 octets, and a second gearbox feeds a port 8
-adapter to check the sideband, the directed class and the stream numbers in
-its headers. The host pauses for up to 40 cycles after a frame's first beat,
-and every port 8 head row must carry the time of that beat's handshake.
+source, and checks every row, header, end record and statistic against a model
+of the rules above. It covers frames of 17 to 300 octets, 1,518, 9,216, 9,217,
+9,300 and 9,400 octets, ``tuser``, bad FCS, runts, short frames, every drop
+cause, two truncations, a suspended preemptable frame with express frames
+passing, the length and destination kind of every frame statistic (a quarter
+of the frames are broadcast), and a reset in the middle of a frame on both
+sides, whose tails must come out as FCS errors. On side 0 it also checks the
+progress record in every cycle, and claims frames at random points from the
+first beat to 70 beats in, at most three outstanding. Every stream beat must
+be the next beat of the oldest claimed frame, with its octets, ``last``,
+``err`` and cell, each claimed frame must be carried whole, and a claim at 63
+beats or more must carry nothing. At the end of the phase of long express
+frames every claimed replay must have ended, once it has had one cycle for
+each beat still to carry. A claim at 62 stored beats while the ingress sends a
+beat every cycle trails the frame by 62 cycles, so such a replay can still run
+after the phase's end records. The reset in the middle of a frame comes while
+a replay runs, and the stream must be idle during the reset. With ideal sinks
+and frames of three beats or more it requires ``tready`` high on every cycle.
+The gearbox is checked on its own with frames of 1 to 80 octets, and a second
+gearbox feeds a port 8 adapter to check the sideband, the directed class and
+the stream numbers in its headers. The host pauses for up to 40 cycles after a
+frame's first beat, and every port 8 head row must carry the time of that
+beat's handshake.
+
+The testbench takes ``+stir=<n>`` to draw ``n`` more random numbers each time
+a side of port 0 chooses its next beat, which shifts the whole stimulus. The
+suite runs it as it is and as ``tb_rx_adapter_stir1`` with ``+stir=1``, where
+one replay of the long express frames is still running when their phase has
+drained.

@@ -1453,7 +1453,8 @@ module tb_rx_adapter;
              ct_stream_beats);
     check(n_cast[CAST_UNICAST] != 0 && n_cast[CAST_MULTICAST] != 0 && n_cast[CAST_BROADCAST] != 0,
           "not every destination kind seen");
-    $display("PASS tb_rx_adapter: %0d checks", checks);
+    if (stir != 0) $display("PASS tb_rx_adapter_stir%0d: %0d checks", stir, checks);
+    else $display("PASS tb_rx_adapter: %0d checks", checks);
     $finish;
   end
 
