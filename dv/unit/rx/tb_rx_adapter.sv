@@ -109,6 +109,7 @@ module tb_rx_adapter;
   // Knobs per phase
   bit strict_ready = 1'b0;
   int gap_pct = 0;
+  int stir = 0;
   int wr_stall_pct = 0;
   int wr_stall_max = 1;
   int hdr_stall_pct = 0;
@@ -173,6 +174,7 @@ module tb_rx_adapter;
   int ct_claims = 0;
   int ct_claims_queued = 0;
   int ct_claims_gone = 0;
+  int ct_replay_tails = 0;
   int ct_done_err = 0;
   int ct_unsettled = 0;
   int ct_settle_lag = 0;
@@ -690,6 +692,8 @@ module tb_rx_adapter;
             beat_idx[s] = 0;
           end
           if (cur[s] != null) begin
+            // Extra draws shift the random sequence (+stir=N)
+            repeat (stir) void'($urandom);
             if (pause_left[s] > 0) begin
               pause_left[s]--;
               paused_mid[s] = pause_left[s] != 0;
@@ -745,6 +749,21 @@ module tb_rx_adapter;
     bit tuser = errors && $urandom_range(14, 0) == 0;
     return make_frame(n, $urandom_range(1, 0), $urandom_range(7, 0), bad, tuser);
   endfunction
+
+  // A replay claimed far behind the ingress trails the frame's last beat by
+  // up to 62 cycles, so it can outlast the phase's end records and retires.
+  // We give the claimed frames one cycle per beat still to carry, plus the
+  // claim's two cycles to beat 0, and count the replays that needed it.
+  task automatic replay_wait();
+    int left = 3;
+    int waited = 0;
+    foreach (ct_claimed[i]) left += beats_of(ct_claimed[i].f) - ct_claimed[i].next;
+    if (ct_claimed.size() != 0) ct_replay_tails++;
+    while (ct_claimed.size() != 0 && waited < left) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
 
   task automatic idle_wait();
     int guard = 0;
@@ -1179,6 +1198,7 @@ module tb_rx_adapter;
     int   err_trunc_bit;
     Frame f;
 
+    if (!$value$plusargs("stir=%d", stir)) stir = 0;
     rx_valid = '0;
     rx_beat = '0;
     rx_host = '0;
@@ -1384,9 +1404,10 @@ module tb_rx_adapter;
     for (int k = 0; k < 40; k++) tx_q[0].push_back(make_frame($urandom_range(1100, 3000), 1'b0, 0,
                                                                 1'b0, 1'b0));
     idle_wait();
+    replay_wait();
     check(ct_claimed.size() == 0, "replay not finished at idle");
-    $display("phase replay: %0d claims, %0d too late, %0d checks", ct_claims, ct_claims_gone,
-             checks);
+    $display("phase replay: %0d claims, %0d too late, %0d still running at idle, %0d checks",
+             ct_claims, ct_claims_gone, ct_replay_tails, checks);
 
     // Every case was reached
     err_oversize_bit = stat_bit("err_oversize");
@@ -1432,7 +1453,8 @@ module tb_rx_adapter;
              ct_stream_beats);
     check(n_cast[CAST_UNICAST] != 0 && n_cast[CAST_MULTICAST] != 0 && n_cast[CAST_BROADCAST] != 0,
           "not every destination kind seen");
-    $display("PASS tb_rx_adapter: %0d checks", checks);
+    if (stir != 0) $display("PASS tb_rx_adapter_stir%0d: %0d checks", stir, checks);
+    else $display("PASS tb_rx_adapter: %0d checks", checks);
     $finish;
   end
 
