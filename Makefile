@@ -80,6 +80,7 @@ define write_tests
 	@# Cases that fail today run under names of their own, so the runs above
 	@# keep checking everything else
 	@echo "tb_time_gate_dense 900 $(1)/unit/tb_time_gate/Vtb_time_gate $(RUN_FLAGS) +verilator+seed+1 +dense" >> $(2)
+	@echo "tb_time_gate_delay6 900 $(1)/unit/tb_time_gate/Vtb_time_gate $(RUN_FLAGS) +verilator+seed+1 +start_delay=6" >> $(2)
 	@echo "tb_gate_far_step 900 $(1)/unit/tb_gate_dense/Vtb_gate_dense $(RUN_FLAGS) +verilator+seed+1 +far_step" >> $(2)
 	@echo "tb_tx_port_net_delay15 900 $(1)/unit/tb_tx_port_net/Vtb_tx_port_net $(RUN_FLAGS) +verilator+seed+1 +start_delay=15" >> $(2)
 	@# Learning also runs at seeds that once failed, each under a name of its own

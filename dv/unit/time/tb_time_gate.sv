@@ -816,6 +816,8 @@ module tb_time_gate #(
     while (lin_of(time_out) < t) @(negedge clk);
   endtask
 
+  int start_delay = 0;
+
   initial begin
     int action;
     void'($urandom(32'h7153));
@@ -915,6 +917,8 @@ module tb_time_gate #(
 
     if (DENSE_ONLY) $display("PASS tb_gate_dense: %0d checks", checks);
     else if ($test$plusargs("dense")) $display("PASS tb_time_gate_dense: %0d checks", checks);
+    else if (start_delay != 0)
+      $display("PASS tb_time_gate_delay%0d: %0d checks", start_delay, checks);
     else $display("PASS tb_time_gate: %0d checks", checks);
     $finish;
   end
@@ -934,6 +938,7 @@ module tb_time_gate #(
     int init_cycles = 0;
     bit hold_before;
     bit hold_after;
+    longint t_before;
 
     for (int l = 0; l < NumLists; l++) begin
       models[l] = new(l < NUM_NET_PORTS);
@@ -996,6 +1001,9 @@ module tb_time_gate #(
     if (!err) $fatal(1, "stream gate index past the lists accepted");
     tbl_access(TBL_GCL, TBL_OP_WRITE, 16'h8000, '0, rdata, err);
     if (!err) $fatal(1, "operational list write accepted");
+
+    // Idle before the list run, to move every schedule behind it
+    if ($value$plusargs("start_delay=%d", start_delay)) repeat (start_delay) @(negedge clk);
 
     // One list per port, with lengths 1, 2, 256 and random ones
     lists[0] = fixed_list(1, '{0}, '{8'h3C}, '{1000}, 1000, 0);
@@ -1064,12 +1072,26 @@ module tb_time_gate #(
       expect_change(1, s, cct, t_req);
       read_change_time(1, last_cct);
       if (last_cct != cct) $fatal(1, "port 1 change time %0d, expected %0d", last_cct, cct);
+      // Last cycle before the change time, then the first at or after it.
+      // A step of 4 ns can land exactly on the change time.
       run_until(cct - 10);
-      while (lin_of(time_out) + 3 < cct) @(negedge clk);
-      hold_before = port_gate[1].hold;
-      @(negedge clk);
+      while (lin_of(time_out) < cct) begin
+        hold_before = port_gate[1].hold;
+        t_before = lin_of(time_out);
+        @(negedge clk);
+      end
       hold_after = port_gate[1].hold;
-      if (!hold_before || hold_after) $fatal(1, "hold did not drop at the swap");
+      if (!hold_before || hold_after)
+        $fatal(
+            1,
+            "hold did not drop at the swap: hold %0b at %0d ns then %0b at %0d ns, change time %0d, old base %0d",
+            hold_before,
+            t_before,
+            hold_after,
+            lin_of(time_out),
+            cct,
+            lists[1].base
+        );
       hold_dropped_at_swap++;
       swaps++;
       lists[1] = s;

@@ -389,10 +389,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - Seen once and not traced: with three more random draws per beat on its
   network ports, `tb_rx_adapter` failed at seed 1, cycle 34,427, with
   "replay not finished at idle" in the cut-through ring's replay. The bench
-  as committed makes no such draws and passes. Likewise `tb_time_gate`
-  failed later with "hold did not drop at the swap" when a register check
-  was placed before its list run, so the bench, or the engine, is sensitive
-  to a shift of a few cycles there. The check now runs at the end.
+  as committed makes no such draws and passes.
 - The reference model pads a frame whose tag is popped to 60 octets even
   when it is a runt, which "Stomping and FCS" rules out. `ct_runt_one_beat`
   takes those frames from the specification instead, and no other test
