@@ -386,10 +386,6 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - A preemptable frame kept back by a hold, or a frame whose close a list
   swap or a time step moves forward, is still offered on the fit from its
   own selection.
-- Seen once and not traced: `tb_time_gate` failed with "hold did not drop
-  at the swap" when a register check was placed before its list run, so the
-  bench, or the engine, is sensitive to a shift of a few cycles there. The
-  check now runs at the end.
 - The reference model pads a frame whose tag is popped to 60 octets even
   when it is a runt, which "Stomping and FCS" rules out. `ct_runt_one_beat`
   takes those frames from the specification instead, and no other test
