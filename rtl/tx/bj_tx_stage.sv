@@ -8,7 +8,8 @@
 // as two copies, so that both sides can start a frame in the same cycle.
 // Frames start from the front entry, which stays locked until the fetcher has
 // read its rows. A cut-through descriptor stages nothing, because its cells
-// may not be written yet.
+// may not be written yet. An entry's reads stay on one side while any of
+// them is in flight, because rows must land in cell order.
 
 `include "bj_assert.svh"
 
@@ -76,6 +77,8 @@ module bj_tx_stage
   // Addresses of the next cells, by the parity of the cell index
   bj_cell_t [NUM_CLASSES-1:0][Entries-1:0][1:0] ahead_q;
   logic [NUM_CLASSES-1:0] front_q;
+  // Side of the last staging read of each entry
+  logic [NUM_CLASSES-1:0][Entries-1:0] side_q;
   logic [NUM_SIDES-1:0][CreditW-1:0] inflight_q;
 
   logic [NUM_CLASSES-1:0][Entries-1:0][CountW-1:0] need;
@@ -86,6 +89,7 @@ module bj_tx_stage
   logic [NUM_SIDES-1:0] pick_entry;
   bj_desc_t [NUM_SIDES-1:0] pick_desc;
   logic [NUM_SIDES-1:0][CountW-1:0] pick_issued;
+  logic [NUM_CLASSES-1:0][Entries-1:0] settled;
   logic [NUM_SIDES-1:0] req_fire;
 
   logic [NUM_SIDES-1:0] wq_valid;
@@ -132,6 +136,19 @@ module bj_tx_stage
     end
   end
 
+  // A status change moves an entry's reads to the other side only once every
+  // read issued on the old side has written its row. Otherwise a row from the
+  // new side can land first, and written_q then lets a read of cell k + 2 go
+  // out with the address of cell k, which frees that cell before its last
+  // reader.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int e = 0; e < Entries; e++) begin
+        settled[c][e] = issued_q[c][e] == written_q[c][e] || side_q[c][e] == preempt_i[c];
+      end
+    end
+  end
+
   // Next staging read per side, highest class first and its front entry first
   always_comb begin
     for (int s = 0; s < NUM_SIDES; s++) begin
@@ -141,7 +158,7 @@ module bj_tx_stage
           automatic logic e = k == 0 ? !front_q[c] : front_q[c];
           candidate[s][c*Entries+k] = init_done_i && valid_q[c][e]
               && issued_q[c][e] < need[c][e] && 32'(issued_q[c][e]) < 32'(written_q[c][e]) + 2
-              && 32'(preempt_i[c]) == s
+              && 32'(preempt_i[c]) == s && settled[c][e]
               && inflight_q[s] < CreditW'(WriteDepth);
           if (candidate[s][c*Entries+k]) pick[s] = {CLASS_W'(c), e};
         end
@@ -218,10 +235,14 @@ module bj_tx_stage
       written_q  <= '0;
       ahead_q    <= '0;
       front_q    <= '0;
+      side_q     <= '0;
       inflight_q <= '0;
     end else begin
       for (int s = 0; s < NUM_SIDES; s++) begin
-        if (req_fire[s]) issued_q[pick_class[s]][pick_entry[s]] <= pick_issued[s] + 1'b1;
+        if (req_fire[s]) begin
+          issued_q[pick_class[s]][pick_entry[s]] <= pick_issued[s] + 1'b1;
+          side_q[pick_class[s]][pick_entry[s]]   <= 1'(s);
+        end
         inflight_q[s] <= inflight_q[s] + CreditW'(req_fire[s])
             - CreditW'(wq_valid[s] && wq_ready[s]);
       end
@@ -282,12 +303,17 @@ module bj_tx_stage
     `BJ_ASSERT(StageCreditBound, inflight_q[s] <= CreditW'(WriteDepth))
     `BJ_ASSERT(StageWriteCount, wq_count[s] <= inflight_q[s])
     `BJ_ASSERT(StageStartStaged, start_i[s] |-> staged_o[start_class_i[s]])
+    `BJ_ASSERT(StageEntryOneSide,
+               req_fire[s] |-> issued_q[pick_class[s]][pick_entry[s]] == written_q[pick_class[s]][pick_entry[s]]
+        || 32'(side_q[pick_class[s]][pick_entry[s]]) == s)
     `BJ_ASSERT(StageFetchLocked,
                fetch_grant_o[s] |-> start_i[s]
         || lock_q[fetch_tag_i[s][TagW-1:IdxW+1]][fetch_tag_i[s][IdxW]])
   end
 
   `BJ_ASSERT(StageWriteHeld, ram_we |-> valid_q[write_class][write_entry])
+  `BJ_ASSERT(StageWriteInOrder,
+             ram_we |-> ram_write.tag[IdxW-1:0] == IdxW'(written_q[write_class][write_entry]))
   `BJ_ASSERT(
       StageFetchTagsApart,
       fetch_valid_i[SIDE_EXP] && fetch_valid_i[SIDE_PRE] |-> fetch_tag_i[SIDE_EXP][TagW-1:IdxW+1] != fetch_tag_i[SIDE_PRE][TagW-1:IdxW+1])
