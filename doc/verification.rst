@@ -1159,7 +1159,8 @@ the repository and runs the test named in the row there. A row is drawn by
 ``dv/mutants/draw.sh`` from the lines of the named files, and ``MATCH`` can aim
 a draw at the lines of one function, as for the editor's FCS path below. A
 row whose test is ``tb_top:<name>`` builds the top-level testbench in the copy
-and runs that test with seed 1.
+and runs that test with seed 1. A plusarg may follow a unit testbench's name
+(``tb_tx_port_net+start_delay=15``) and is passed to its run.
 The copies are built without C++ optimization, which takes about 40 % less
 processor time than the suite's ``-O1`` and runs a unit testbench about twice
 as slow (``tb_commit``: 52 against 87 processor seconds to build, 7.5 against

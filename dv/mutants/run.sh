@@ -74,9 +74,14 @@ PY
     return
   fi
 
+  plusargs=
+  if [[ "$test" == *+* ]]; then
+    plusargs=+${test#*+}
+    test=${test%%+*}
+  fi
   tb=${test%%:*}
   bin=build/unit/$tb/V$tb
-  args="+verilator+rand+reset+2 +verilator+seed+1"
+  args="+verilator+rand+reset+2 +verilator+seed+1 $plusargs"
   if [ "$tb" != "$test" ]; then
     bin=build/top/Vtb_top
     args="$args +TEST=${test#*:} +SEED=1"
