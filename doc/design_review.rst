@@ -400,9 +400,12 @@ case in the test plan (``doc/verification.rst``).
      - A class turns express while its next frame is being staged on the
        preemptable read stream, and a cell of that frame is read once on
        each side, which would free it before its last reader.
-     - Not fixed. The cause in the staging block's status-change path is
-       not traced.
-     - ``tb_tx_port_net_delay15`` (fails, known issue)
+     - A side takes over an entry's staging reads only once every read
+       issued on the other side has written its row. Rows written out of
+       cell order would let a read of cell k + 2 go out with the address of
+       cell k. ``StageWriteInOrder`` and ``StageEntryOneSide`` check it.
+     - ``tb_tx_port_net_delay15``, ``tb_tx_port_net`` at start delays 0, 3,
+       7, 15, 30 and 61 with seeds 1 to 4, planted fault M274
    * - RV5
      - critical
      - 64-octet frames into a 25 Gb/s egress wait a whole wheel turn per

@@ -337,7 +337,12 @@ cell ``k`` is only issued once row ``k - 2`` is written. When the entry is
 complete these registers hold the addresses of the first two cells the reader
 will need, and they are handed to the reader at the start with the count of
 staged rows. The reads go through the read stream of the class's side at that
-moment, so express heads are staged with express bank priority. Each side
+moment, so express heads are staged with express bank priority. When the
+status of a class changes, the new side takes over an entry only once every
+read the old side issued for it has written its row. The count of written
+rows and the two address registers assume rows in cell order, and a row from
+the new side landing first would let a read of cell ``k + 2`` go out with the
+address of cell ``k``, reading that cell twice. Each side
 picks the highest class and, within a class, the front entry first. Each side
 reader takes staging reads only when it has no read of its own frame to
 issue.

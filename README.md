@@ -186,14 +186,6 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
     change times within reach. After the second step port 7 holds about
     3.5 us past its restart where the model releases. The engine before the
     lap counts fails in the same cycle, and the cause is not found.
-  - `tb_tx_port_net_delay15`: the network transmit bench started 15 cycles
-    later. Class 6 turns express while its second staging entry is being
-    staged on the preemptable read stream, and one of that frame's cells is
-    then read once on each side. A second read of a cell would count twice
-    towards its fanout and free it early. The bench at its usual start
-    passes, and the cause in the staging block's status-change path is not
-    traced. It was found when an earlier check shifted the bench by those
-    15 cycles.
   - `bank_full_order`: admission stops filling the buffer with 1,314 cells
     free, against at most 810 by the specification's headroom, margin and
     reserves, so the test never reaches its full-buffer start.
@@ -335,9 +327,10 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   lines or more over those runs, 124 of 158 covergroup bins hit
   (`doc/verification.rst`). A full run takes well over an hour, so CI does
   not run `make coverage`.
-- Planted faults: 166 rows in `dv/mutants/mutants.tsv`, two waived.
+- Planted faults: 167 rows in `dv/mutants/mutants.tsv`, two waived.
   `make mutants` fails on a survivor, a row that does not build or a time-out.
-  In the last full run, in `.ci/run`, 163 rows were killed,
+  In the last full run, in `.ci/run`, of the 166 rows then in the table,
+  163 were killed,
   M47 is proved equivalent, and M256 and M265 survived and are waived with
   their reasons in `dv/mutants/waivers.txt`. M256 stops the count-down of a
   far change time's laps, which `tb_gate_dense` does not see. M265 starts a
@@ -351,7 +344,10 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   (M268 to M270), the host stamp (M271), the list length width (M272) and
   a first-beat block that breaks the express bound (M273, caught by the
   bounded base case `dv/formal/bounded/tx_express_fault.sby` in about
-  9 minutes). Each was killed when run alone with `dv/mutants/run.sh`.
+  9 minutes). M274 lets staging move an entry's reads to the other side
+  while some are in flight, and `tb_tx_port_net` started 15 cycles later
+  catches it with `StageEntryOneSide`. Each was killed when run alone with
+  `dv/mutants/run.sh`, and M274 has not been through a full run.
 - Every top-level test, the 88 of `dv/tests/tests.txt` on the full build
   and the 3 of `dv/tests/tests_reduced.txt` on the reduced one, was run at
   seeds 303 and 404, outside the suite's, on the RTL of this tree. At both
