@@ -641,12 +641,13 @@ Tests
        with the design
    * - ``ct_runt_one_beat``
      - C-tagged runts of 20, 19 and 18 octets on port 0's express context cut
-       through to port 1, whose VLAN sends them untagged. Each must leave in
-       one beat on the express side with ``tuser`` set, holding its first
-       ``L`` - 8 octets unpadded and then the complement of their FCS, and no
-       assertion may fire. The runts are taken aside at port 1, since they
-       carry no id, and the model must predict each to cut through stomped.
-       A long frame then cuts through on the same context
+       through to port 1, whose VLAN sends them untagged. The model must
+       predict each to cut through stomped, with a copy of its first ``L`` - 8
+       octets unpadded. Each must leave in one beat on the express side with
+       ``tuser`` set, matching the model's copy and ending in the complement of
+       its FCS, and no assertion may fire. The runts are taken aside at port 1,
+       since they carry no id. A long frame then cuts through on the same
+       context
      - Stomping and FCS
      - Fails at seed 82 on the design before the editor mend, where
        ``EditFirstNotLast`` fired on the first runt (20 octets). With

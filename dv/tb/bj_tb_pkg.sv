@@ -1373,8 +1373,13 @@ package bj_tb_pkg;
         body[14] = {body[14][7:4], 4'(vid >> 8)};
         body[15] = 8'(vid);
       end else begin
+        // A runt of 18 or 19 octets has part of its tag in its FCS octets, so the tag comes out
+        // of the octets as received before the last four go. Runts reach egress only by cutting
+        // through, and they are not padded.
+        body = d;
         repeat (4) body.delete(12);
-        while (body.size() < PAD_OCTETS) body.push_back(8'h00);
+        repeat (4) void'(body.pop_back());
+        if (d.size() >= MIN_FRAME_OCTETS) while (body.size() < PAD_OCTETS) body.push_back(8'h00);
       end
       return with_fcs(body);
     endfunction

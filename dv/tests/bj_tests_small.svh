@@ -82,8 +82,8 @@ task test_lag_reduced_init();
 endtask
 
 // Tagged runts of 18 to 20 octets cut through from port 0 to port 1, which pops the tag. Each
-// leaves with the first L - 8 octets it brought, unpadded, then the complement of their FCS,
-// with tuser set. They are too short for an id, so port 1's frames are taken aside.
+// must leave as the model's stomped copy, in one beat with tuser set. They are too short for an
+// id, so port 1's frames are taken aside and matched here.
 task test_ct_runt_one_beat();
   int lengths[3] = '{20, 19, 18};
   bj_frame tail;
@@ -104,8 +104,7 @@ endtask
 task ct_runt_popped(int length, int round);
   octets_t body;
   octets_t source;
-  octets_t expected;
-  logic [31:0] fcs;
+  bj_expect e;
   bj_frame f;
   bj_tx_capture seen;
   int vid;
@@ -132,17 +131,27 @@ task ct_runt_popped(int length, int round);
   next_id++;
   if (vid != 0) vlan_set(vid, 9'h1FF, 9'h1FF, 1);
 
-  // Expected copy
-  for (int i = 0; i < length - 8; i++) expected.push_back(f.data[i]);
-  fcs = ~crc_of(expected, expected.size());
-  for (int i = 0; i < 4; i++) expected.push_back(fcs[8*i+:8]);
-
   tx_captured[1].delete();
   ct_send(0, f, cycle + 10);
   wait_cycles(600);
   check(ct.frames.exists(f.id) && ct.frames[f.id].pred == CT_CUT, $sformatf(
         "runt of %0d octets: the model does not predict cut-through (%s)", length,
         ct.frames.exists(f.id) ? ct.frames[f.id].reason : "not seen"));
+
+  // Expected copy, from the model
+  key = longint'(f.id) * 16 + 1;
+  check(sb.by_key.exists(key) && sb.by_key[key].stomp, $sformatf(
+        "runt of %0d octets: the model expects no stomped copy at port 1", length));
+  e = sb.by_key[key];
+  check(e.data.size() == length - 4, $sformatf(
+        "runt of %0d octets: the model's copy has %0d octets, expected %0d unpadded", length,
+        e.data.size(), length - 4));
+  for (int i = 0; i < length - 8; i++)
+    check(e.data[i] == f.data[i], $sformatf(
+          "runt of %0d octets: the model's octet %0d is %02x, received %02x", length, i,
+          e.data[i], f.data[i]));
+
+  // Copy seen at port 1
   check(tx_captured[1].size() == 1, $sformatf(
         "runt of %0d octets (VID %0d): %0d frames left port 1, expected 1", length, vid,
         tx_captured[1].size()));
@@ -150,19 +159,16 @@ task ct_runt_popped(int length, int round);
   check(seen.side == SIDE_EXP, $sformatf("runt of %0d octets left on side %0d", length, seen.side));
   check(seen.tuser, $sformatf("runt of %0d octets left without tuser", length));
   check(seen.beats == 1, $sformatf("runt of %0d octets left in %0d beats", length, seen.beats));
-  check(seen.data.size() == expected.size(), $sformatf(
+  check(seen.data.size() == e.data.size(), $sformatf(
         "runt of %0d octets left with %0d octets, expected %0d", length, seen.data.size(),
-        expected.size()));
-  foreach (expected[i])
-    check(seen.data[i] == expected[i], $sformatf(
+        e.data.size()));
+  for (int i = 0; i < e.data.size() - MCRC_OCTETS; i++)
+    check(seen.data[i] == e.data[i], $sformatf(
           "runt of %0d octets: octet %0d is %02x, expected %02x", length, i, seen.data[i],
-          expected[i]));
-
-  // The model's copy of the runt is the one checked here
-  key = longint'(f.id) * 16 + 1;
-  check(sb.by_key.exists(key) && sb.by_key[key].stomp, $sformatf(
-        "runt of %0d octets: the model expects no stomped copy at port 1", length));
-  drop_expect(sb.by_key[key]);
+          e.data[i]));
+  check(fcs_stomped(seen.data), $sformatf(
+        "runt of %0d octets does not end in the complement of its FCS", length));
+  drop_expect(e);
 endtask
 
 function void drop_expect(bj_expect e);
