@@ -393,10 +393,6 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   failed later with "hold did not drop at the swap" when a register check
   was placed before its list run, so the bench, or the engine, is sensitive
   to a shift of a few cycles there. The check now runs at the end.
-- The reference model pads a frame whose tag is popped to 60 octets even
-  when it is a runt, which "Stomping and FCS" rules out. `ct_runt_one_beat`
-  takes those frames from the specification instead, and no other test
-  reaches that path.
 - The specification leaves open how long an express head may take to stage
   while the preemptable side's reads use the same banks
   (`inactive_express_first` allows 117 cycles after the last beat in, its
