@@ -382,10 +382,6 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - A preemptable frame kept back by a hold, or a frame whose close a list
   swap or a time step moves forward, is still offered on the fit from its
   own selection.
-- The reference model pads a frame whose tag is popped to 60 octets even
-  when it is a runt, which "Stomping and FCS" rules out. `ct_runt_one_beat`
-  takes those frames from the specification instead, and no other test
-  reaches that path.
 - The specification leaves open how long an express head may take to stage
   while the preemptable side's reads use the same banks
   (`inactive_express_first` allows 117 cycles after the last beat in, its
