@@ -27,6 +27,7 @@ package bj_tb_test_pkg;
     `include "bj_tests_bank.svh"
     `include "bj_tests_wheel.svh"
     `include "bj_tests_lanes.svh"
+    `include "bj_tests_churn.svh"
   endclass
 
 endpackage

@@ -409,6 +409,6 @@ task run_lanes_test(string name);
     "wheel_spare": test_wheel_spare();
     "bank_mixed_congested": test_bank_mixed_congested();
     "jumbo_start_all": test_jumbo_start_all();
-    default: $fatal(1, "unknown test %s", name);
+    default: run_churn_test(name);
   endcase
 endtask
