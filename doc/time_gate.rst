@@ -348,6 +348,13 @@ roll-forward. With the parameters in the shared RAMs the full run (seed 1)
 passes with 18,750,137 checks, 6,507 hold edges, 77 swaps and two steps, the
 same figures as before.
 
+The time moves by 3 or 4 ns a cycle, so a step can land exactly on a change
+time. The swap check therefore samples hold in the last cycle before the
+change time and in the first at or after it. With ``+start_delay=N`` the
+testbench idles N cycles before it loads the lists, which moves every
+schedule against the cycle phase, and the suite also runs it with N = 6
+(``tb_time_gate_delay6``), where the step lands on the change time.
+
 With ``+dense`` the testbench goes on to a second run after a reset.
 ``tb_gate_dense`` is the same testbench without the counter run and with the
 dense run always on. Every list gets 100 ns entries (32 cycles) and one base

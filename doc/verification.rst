@@ -672,6 +672,21 @@ Tests
      - Gate registers, Config change
      - Fails at seed 80 on the design before the mend, where a write of
        0xFFFFFFFF read back 0xFFFFFFFF. Passes at seed 80 after it
+   * - ``preempt_churn``
+     - Ports 0, 1, 4 and 7 send 160 frames each (64 to 1,518 octets, every
+       priority), about a third unicast and the rest multicast or broadcast
+       with fanout 2 to 8, to ports 2, 3, 5 and 6. Preemption is active on
+       ports 2 and 5 and inactive on 3 and 6. Every 100 to 400 cycles one of
+       those ports gets a random ``PORT_PREEMPT``. At least 150 writes must
+       land while the port is sending and 20 must turn a class express while
+       its preemptable side is sending. Every copy must arrive once and
+       intact, and the buffer must return to its idle counts. Sides are not
+       checked, since a frame may leave on either side around a change
+     - Frame preemption, Buffer
+     - Passes at seeds 84, 85 and 86 on the design before the staging
+       hand-over mend (560 to 584 writes, 90 to 99 of them turning a class
+       express). It did not reach the staging block's double read, which
+       only ``tb_tx_port_net`` with a delayed start has shown
 
 Cut-through
 -----------
