@@ -350,9 +350,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   `dv/mutants/run.sh`, and M274 has not been through a full run.
 - Every top-level test, the 88 of `dv/tests/tests.txt` on the full build
   and the 3 of `dv/tests/tests_reduced.txt` on the reduced one, was run at
-  seeds 303 and 404, outside the suite's, on the RTL of this tree. At both
-  seeds 89 passed and only two known failures failed, each the way it fails
-  in the suite: `bank_full_order` with admission stopping above its bound of
+  seeds 303 and 404, outside the suite's, on the RTL before the staging
+  hand-over mend. At both seeds 89 passed and only two known failures
+  failed, each the way it fails in the suite: `bank_full_order` with admission stopping above its bound of
   810 free cells (1,362 at cycle 64,114 at both seeds) and
   `ct_latency_worst` with cut-through copies up to 68 cycles against 64.
   `bank_full_order` fails at the same cycle at both seeds, so its stimulus
