@@ -249,7 +249,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   | Commit | 77,595 | 100,000 | current |
   | Receive adapter, network port | 48,979 | 60,000 | current |
   | Queue manager | 100,070 | 120,000 | before the descriptor reserve |
-  | Transmit port, network port | 127,903 | 100,000 | side opening at its last beat's handshake (commit a0a4b25), a miss |
+  | Transmit port, network port | 128,177 | 100,000 | staging hand-over on a status change (commit 705e867; +111 ps synthesized, +163 ps buffered), a miss |
   | Buffer manager | 349,965 | 300,000 | bank wheel, a miss |
   | Stream filtering | 282,351 | 300,000 | current |
   | Management | 262,234 | 200,000 | before the statistics adder change |
