@@ -329,8 +329,8 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   not run `make coverage`.
 - Planted faults: 167 rows in `dv/mutants/mutants.tsv`, two waived.
   `make mutants` fails on a survivor, a row that does not build or a time-out.
-  In the last full run, in `.ci/run`, of the 166 rows then in the table,
-  163 were killed,
+  In the last full run, in `.ci/run` (about 60 minutes in all on 8 cores),
+  164 rows were killed,
   M47 is proved equivalent, and M256 and M265 survived and are waived with
   their reasons in `dv/mutants/waivers.txt`. M256 stops the count-down of a
   far change time's laps, which `tb_gate_dense` does not see. M265 starts a
@@ -347,7 +347,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   9 minutes). M274 lets staging move an entry's reads to the other side
   while some are in flight, and `tb_tx_port_net` started 15 cycles later
   catches it with `StageEntryOneSide`. Each was killed when run alone with
-  `dv/mutants/run.sh`, and M274 has not been through a full run.
+  `dv/mutants/run.sh`, and again in that full run.
 - Every top-level test, the 88 of `dv/tests/tests.txt` on the full build
   and the 3 of `dv/tests/tests_reduced.txt` on the reduced one, was run at
   seeds 303 and 404, outside the suite's, on the RTL before the staging
