@@ -313,6 +313,24 @@ Tests
      - Preemption inactive, Hold and release
      - Passes. 12 of 12 switches with a preemptable frame in flight, 80
        express starts checked
+   * - ``lag_hold_release``
+     - Port 4 at 10 Gb/s, with classes 0 to 3 preemptable and preemption
+       inactive, runs a list of 6,314 ns with a hold advance of 1,000 ns. Class
+       0 is closed for 2,000 ns, all classes are open for 1,014 ns, a hold
+       entry closes classes 0 to 3 for 1,500 ns, a release entry opens all
+       for 300 ns, and classes 0 to 3 are closed for the last 1,500 ns. Early
+       in each of 32 cycles port 5 sends one preemptable frame of 700 to 900
+       octets, and every four cycles carry classes 0 to 3 once each. A class
+       0 frame fits when its gate opens and is selected just before the hold
+       rises, so its first beat waits past the release, where 300 ns are too
+       short for it. Every first beat must come with its gate open, the hold
+       low and a wire time that ends by the close, every frame must leave
+       while the list runs, and at least 6 frames must have waited across a
+       hold
+     - Hold and release, Length-aware gating
+     - Fails at seed 85. All 8 class 0 frames are offered in the cycle the
+       hold falls, the first (772 octets, 634 ns on the wire) at 114,515 ns
+       with its gate closing at 114,814 ns
    * - ``cbs``
      - A class shaped at 2 Gb/s on a 10 Gb/s port, backlogged beside a lower
        class. The wire bits of its frames selected in 64,000 cycles must be

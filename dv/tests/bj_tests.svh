@@ -1533,7 +1533,8 @@ task run_test(string name);
     "preempt_suspend": test_preempt_suspend();
     "hold": test_hold();
     "express_delay": test_express_delay();
-    "inactive_express_first", "mgmt_express_order", "lag_close_1g", "lag_close_2g5":
+    "inactive_express_first", "mgmt_express_order", "lag_close_1g", "lag_close_2g5",
+        "lag_hold_release":
     run_txorder_test(name);
     "tput_64": test_throughput("tput_64");
     "tput_65": test_throughput("tput_65");

@@ -368,12 +368,180 @@ task test_lag_close(int speed);
   finish_traffic();
 endtask
 
+// A held preemptable frame released into a window too short for it
+
+localparam int HOLD_PORT = 4;
+localparam int HOLD_LIST_CYCLES = 32;
+localparam int HOLD_SEND_SPREAD_NS = 500;
+localparam int HOLD_KEPT_MIN = 6;
+localparam int HOLD_DRAIN_CYCLES = 8;
+localparam longint HOLD_RISE_NS = 2014;
+localparam longint HOLD_ENTRY2_NS = 3014;
+localparam longint HOLD_FALL_NS = 4514;
+
+// Port 4 at 10 Gb/s runs [class 0 closed 2,000 ns, all open 1,014 ns, hold with classes 0 to 3
+// closed 1,500 ns, release all open 300 ns, classes 0 to 3 closed 1,500 ns] with a hold advance
+// of 1,000 ns and preemption inactive. Early in each cycle port 5 sends one preemptable frame of
+// 700 to 900 octets and a class of 0 to 3, the four classes shuffled in every run of four
+// cycles. A class 0 frame fits when its gate opens in entry 1 and is selected just before the
+// hold rises, so its first beat waits past the release, where 300 ns are too short for it.
+task test_lag_hold_release();
+  bj_gate_list l;
+  int ports[$];
+  int class_of[int];
+  int block[4];
+  int source;
+  int sent;
+  int class0_sent;
+  longint base;
+  longint start_at;
+  longint stop_at;
+  longint last_send;
+  longint limit;
+  int checked;
+  int late;
+  int under_hold;
+  int kept;
+  int kept_class0;
+  int at_fall;
+  sched_setup();
+  record_starts = 1;
+  record_rx_end = 1;
+  tx_paced[HOLD_PORT] = 1;
+  preempt_active[HOLD_PORT] = 0;
+  reg_write(port_addr(HOLD_PORT, PREG_PREEMPT), 32'h0F);
+  source = sched_source(HOLD_PORT);
+  l = make_list('{2000, 1014, 1500, 300, 1500}, '{8'hFE, 8'hFF, 8'hF0, 8'hFF, 8'hF0},
+                '{GATE_OP_SET, GATE_OP_SET, GATE_OP_HOLD, GATE_OP_RELEASE, GATE_OP_SET}, 1000);
+  ports = '{HOLD_PORT};
+  gate_start_all(ports, '{l}, base);
+  gates.ttc_classes[HOLD_PORT] = 8'h0F;
+  start_at = gates.cycle_at(base);
+  $display("lag_hold_release: port %0d list of %0d ns from cycle %0d, base %0d ns", HOLD_PORT,
+           l.cycle_time, start_at, base);
+
+  // One frame a cycle, each queued at the source to start at its time
+  sent = 0;
+  class0_sent = 0;
+  last_send = start_at;
+  for (int k = 0; k < HOLD_LIST_CYCLES; k++) begin
+    bj_frame f;
+    longint at;
+    if (k % 4 == 0) begin
+      block = '{0, 1, 2, 3};
+      for (int i = 3; i > 0; i--) begin
+        int j;
+        int swap;
+        j = rnd_range(0, i);
+        swap = block[i];
+        block[i] = block[j];
+        block[j] = swap;
+      end
+    end
+    f = wire_frame(rnd_range(700, 900), HOLD_PORT, source, block[k % 4]);
+    at = gates.cycle_at(base + k * l.cycle_time + rnd_range(0, HOLD_SEND_SPREAD_NS));
+    send(source, SIDE_PRE, f, at);
+    class_of[f.id] = block[k % 4];
+    if (block[k % 4] == 0) class0_sent++;
+    sent++;
+    last_send = at;
+  end
+
+  // Every frame must leave while the list still runs
+  limit = gates.cycle_at(base + (HOLD_LIST_CYCLES + HOLD_DRAIN_CYCLES) * l.cycle_time);
+  while (cycle < last_send) wait_cycles(50);
+  while (cycle < limit && sb.tx_frames[HOLD_PORT][SIDE_PRE] < sent) wait_cycles(50);
+  stop_at = cycle;
+  gate_stop(HOLD_PORT);
+
+  // Every first beat against its gate, its close and the hold
+  checked = 0;
+  late = 0;
+  under_hold = 0;
+  kept = 0;
+  kept_class0 = 0;
+  at_fall = 0;
+  foreach (tx_starts[HOLD_PORT][i]) begin
+    bj_tx_start st;
+    longint w;
+    longint ttc;
+    longint staged;
+    longint k;
+    longint rise;
+    longint entry2;
+    longint fall;
+    bit open;
+    string gate_text;
+    int tclass;
+    st = tx_starts[HOLD_PORT][i];
+    if (st.t_start < start_at || st.t_start >= stop_at) continue;
+    check(class_of.exists(st.id), $sformatf("port %0d sent frame id %0d that the test never sent",
+                                            HOLD_PORT, st.id));
+    if (!class_of.exists(st.id)) continue;
+    tclass = class_of[st.id];
+    check(st.side == SIDE_PRE, $sformatf("frame id %0d of class %0d left on side %0d", st.id,
+                                         tclass, st.side));
+    check(gates.ttc_at[HOLD_PORT][tclass].exists(st.t_start), "time to close not sampled");
+    w = wire_ns(HOLD_PORT, st.octets);
+    ttc = gates.ttc_at[HOLD_PORT][tclass][st.t_start];
+    open = gates.states_at[HOLD_PORT][st.t_start][tclass];
+    checked++;
+    if (gates.hold_at[HOLD_PORT][st.t_start]) begin
+      under_hold++;
+      $display("lag_hold_release: frame id %0d of class %0d offered at cycle %0d (%0d ns) with hold_req_o high",
+               st.id, tclass, st.t_start, gates.now_ns(st.t_start));
+    end
+    if (!open || w > ttc) begin
+      gate_text = open ? "open" : "closed";
+      late++;
+      if (late <= 5)
+        $display("lag_hold_release: frame id %0d of class %0d, %0d octets (W %0d ns), offered at cycle %0d (%0d ns, %0d ns into its list cycle) with its gate %s, gate closes at %0d ns, %0d ns past",
+                 st.id, tclass, st.octets, w, st.t_start, gates.now_ns(st.t_start),
+                 (gates.now_ns(st.t_start) - base) % l.cycle_time, gate_text,
+                 gates.now_ns(st.t_start) + ttc, w - ttc);
+    end
+
+    // Waiting when the hold of its list cycle rose, first beat after entry 2 began
+    check(rx_end_cycle.exists(st.id), $sformatf("frame id %0d has no last beat in", st.id));
+    staged = rx_end_cycle[st.id] + STAGED_CYCLES;
+    k = (gates.now_ns(staged) - base) / l.cycle_time;
+    if ((gates.now_ns(staged) - base) % l.cycle_time > HOLD_RISE_NS) k++;
+    rise = gates.cycle_at(base + k * l.cycle_time + HOLD_RISE_NS);
+    entry2 = gates.cycle_at(base + k * l.cycle_time + HOLD_ENTRY2_NS);
+    fall = gates.cycle_at(base + k * l.cycle_time + HOLD_FALL_NS);
+    if (staged + SELECT_TO_BEAT <= rise && st.t_start >= entry2) begin
+      kept++;
+      if (tclass == 0) kept_class0++;
+      if (st.t_start <= fall + SELECT_TO_BEAT) at_fall++;
+      if (kept <= 5)
+        $display("lag_hold_release: frame id %0d of class %0d staged by cycle %0d, hold rose at %0d and fell at %0d, first beat at %0d",
+                 st.id, tclass, staged, rise, fall, st.t_start);
+    end
+  end
+  $display("FIGURE lag_hold_release %0d frames sent (%0d of class 0), %0d first beats checked, %0d waiting at a hold rise and offered after entry 2 began (%0d of class 0), %0d of them offered as the hold fell, %0d past their close or with the gate closed, %0d under hold",
+           sent, class0_sent, checked, kept, kept_class0, at_fall, late, under_hold);
+  check(checked == sent, $sformatf(
+        "%0d of %0d frames left port %0d while its list ran", checked, sent, HOLD_PORT));
+  check(kept >= HOLD_KEPT_MIN, $sformatf(
+        "only %0d frames were waiting at a hold rise and offered after entry 2 began, too few to mean anything",
+        kept));
+  check(under_hold == 0, $sformatf("%0d preemptable first beats offered with hold_req_o high",
+                                   under_hold));
+  check(late == 0, $sformatf(
+        "%0d of %0d frames had their first beat offered with a closed gate or a wire time past the close",
+        late, checked));
+  tx_paced[HOLD_PORT] = 0;
+  preempt_active[HOLD_PORT] = 1;
+  finish_traffic();
+endtask
+
 task run_txorder_test(string name);
   case (name)
     "inactive_express_first": test_inactive_express_first();
     "mgmt_express_order": test_mgmt_express_order();
     "lag_close_1g": test_lag_close(0);
     "lag_close_2g5": test_lag_close(1);
+    "lag_hold_release": test_lag_hold_release();
     default: $fatal(1, "unknown test %s", name);
   endcase
 endtask
