@@ -1078,17 +1078,26 @@ the register write takes effect, and the schedule's ``hold`` of the same
 cycle, so the schedule's hold edges reach ``hold_req_o`` in the cycle they
 happen. While ``hold_req_o`` is high the preemptable side starts no frame,
 whatever the source of the hold. A preemptable frame selected just before the
-hold rose keeps its first beat back until ``hold_req_o`` falls, and it is
-offered in the cycle ``hold_req_o`` is low again if its gate is open then. A
-frame already on the preemptable side goes on, because cutting it is the MAC
-merge sublayer's job.
+hold rose keeps its first beat back until ``hold_req_o`` falls. A frame
+already on the preemptable side goes on, because cutting it is the MAC merge
+sublayer's job.
 
 The first beat of a frame, on either side, is offered only in a cycle in
 which the gate of its class is open and, when length-aware gating applies to
-its side in that cycle, only if the frame passed the check at its selection.
-A preemptable frame selected while preemption was active and offered after it
-went inactive must therefore have fitted at its selection. A first beat that
-fails these waits, for a closed gate until the gate opens again.
+its side in that cycle, the frame fits. For a frame selected in cycle ``s``,
+the check at its selection stands in cycles ``s + 1`` to ``s + 4``, which the
+check's 32 ns allow for. From cycle ``s + 5`` on, the port checks the frame
+again in every cycle, with its own wire time ``W`` and the ``ttc`` of its class
+as presented 3 cycles earlier:
+
+``W + 10 <= ttc[c]``, with ``ttc[c]`` as presented in cycle ``t - 3``.
+
+The 10 ns cover the 3 cycles of that check, so a first beat offered in cycle
+``t`` ends on the wire by the close. A first beat kept back past ``s + 4``, by
+a hold, a closed gate, preemption going inactive or a slow fetch, therefore
+waits until its frame fits a window, and it is offered in the first cycle in
+which the gate is open, the hold is low and the frame fits. Once shown, a
+beat stays until it is taken.
 
 Length-aware gating
 ~~~~~~~~~~~~~~~~~~~

@@ -12,6 +12,7 @@ module bj_fv_tx_adapter
     input logic          [NUM_CLASSES-1:0]            gate_open_i,
     input logic          [NUM_CLASSES-1:0]            fresh_i,
     input logic          [NUM_CLASSES-1:0]            fit_i,
+    input logic          [  NUM_SIDES-1:0]            side_fit_i,
     input logic          [NUM_CLASSES-1:0]            credit_ok_i,
     input logic                                       sw_hold_i,
     input logic                                       sched_hold_i,
@@ -68,6 +69,7 @@ module bj_fv_tx_adapter
       .gate_open_i     (gate_open_i),
       .fresh_i         (fresh_i),
       .fit_i           (fit_i),
+      .side_fit_i      (side_fit_i),
       .credit_ok_i     (credit_ok_i),
       .sw_hold_i       (sw_hold_i),
       .sched_hold_i    (sched_hold_i),
@@ -155,25 +157,36 @@ module bj_fv_tx_adapter
 
   assign first_new = tx_valid & ~open_frame_q & ~shown_q;
 
-  // What selection saw of each side's last frame
+  // What selection saw of each side's last frame, and from the fifth cycle
+  // after it the side's own check
   bj_class_t [NUM_SIDES-1:0] class_q;
   logic [NUM_SIDES-1:0] fit_q;
+  logic [NUM_SIDES-1:0][2:0] age_q;
+  logic [NUM_SIDES-1:0] fits;
   logic active_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       class_q <= '0;
       fit_q <= '0;
+      age_q <= '0;
       active_q <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SIDES; s++) begin
         if (start[s]) begin
           class_q[s] <= start_class[s];
           fit_q[s] <= fit_i[start_class[s]];
+          age_q[s] <= 3'd1;
+        end else if (age_q[s] < 3'd5) begin
+          age_q[s] <= age_q[s] + 3'd1;
         end
       end
       active_q <= preempt_active_i;
     end
+  end
+
+  for (genvar s = 0; s < NUM_SIDES; s++) begin : g_fits
+    assign fits[s] = age_q[s] >= 3'd5 ? side_fit_i[s] : fit_q[s];
   end
 
   // The harness's records agree with the units' own
@@ -183,6 +196,8 @@ module bj_fv_tx_adapter
       assert (shown_q == u_adapter.mac_shown_q);
       assert (class_q == u_adapter.class_q);
       assert (fit_q == u_select.fit_q);
+      assert (age_q == u_select.age_q);
+      for (int s = 0; s < NUM_SIDES; s++) assert (age_q[s] <= 3'd5);
       assert (active_q == u_select.active_q);
     end
   end
@@ -201,8 +216,8 @@ module bj_fv_tx_adapter
       for (int s = 0; s < NUM_SIDES; s++) begin
         if (first_new[s]) assert (gate_open_i[class_q[s]]);
       end
-      if (first_new[SIDE_EXP]) assert (fit_q[SIDE_EXP]);
-      if (first_new[SIDE_PRE] && !active_q) assert (fit_q[SIDE_PRE]);
+      if (first_new[SIDE_EXP]) assert (fits[SIDE_EXP]);
+      if (first_new[SIDE_PRE] && !active_q) assert (fits[SIDE_PRE]);
     end
   end
 `endif
@@ -443,6 +458,11 @@ module bj_fv_tx_adapter
       assert (pending || !at_out || u_adapter.mac_shown_q[SIDE_EXP]
               || u_adapter.mac_open_q[SIDE_EXP]);
       assert (!pending || u_select.fit_q[SIDE_EXP]);
+      assert (!exp_prev || u_select.age_q[SIDE_EXP] <= 3'd1);
+      assert (!(pending && at_read) || u_select.age_q[SIDE_EXP] <= 3'd1);
+      assert (!(pending && at_shape) || u_select.age_q[SIDE_EXP] <= 3'd2);
+      assert (!(pending && at_crc) || u_select.age_q[SIDE_EXP] <= 3'd3);
+      assert (!(pending && wait_active_q && !shut_q) || u_select.age_q[SIDE_EXP] <= 3'd4);
       if (exp_prev) assert (pending && u_adapter.mac_open_q[SIDE_EXP]);
       if (busy_exp && !pending && !exp_prev && !`FV_E.out_end_q) begin
         assert (u_adapter.mac_open_q[SIDE_EXP] || u_adapter.mac_shown_q[SIDE_EXP] && at_out);

@@ -42,7 +42,10 @@ module bj_fv_tx_lag
       .ttc_i         (ttc_i),
       .fresh_o       (fresh),
       .fit_o         (fit),
-      .cost_o        (cost)
+      .cost_o        (cost),
+      .side_desc_i   ('0),
+      .side_class_i  ('0),
+      .side_fit_o    ()
   );
 
   // Reset in the first cycle only

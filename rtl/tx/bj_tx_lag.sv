@@ -5,7 +5,10 @@
 // entry has gone through all three stages. A cut-through entry (length 0)
 // always counts the longest frame, so its check runs in a lane of its own
 // that never goes stale and the entry can start the cycle it reaches the
-// front.
+// front. Each side also checks its selected frame every cycle, for a first
+// beat kept back past the time the selection's check allows for. That check
+// asks only that the frame end by the close, so its margin covers just its
+// own three stages.
 
 `include "bj_assert.svh"
 
@@ -24,10 +27,15 @@ module bj_tx_lag
     input  logic      [NUM_CLASSES-1:0][TTC_W-1:0] ttc_i,
     output logic      [NUM_CLASSES-1:0]            fresh_o,
     output logic      [NUM_CLASSES-1:0]            fit_o,
-    output logic      [NUM_CLASSES-1:0][CostW-1:0] cost_o
+    output logic      [NUM_CLASSES-1:0][CostW-1:0] cost_o,
+    // Frame and class of each side, from the cycle after its selection
+    input  bj_desc_t  [  NUM_SIDES-1:0]            side_desc_i,
+    input  bj_class_t [  NUM_SIDES-1:0]            side_class_i,
+    output logic      [  NUM_SIDES-1:0]            side_fit_o
 );
 
   localparam logic [TTC_W-1:0] LatencyNs = TTC_W'(32);
+  localparam logic [TTC_W-1:0] SideLatencyNs = TTC_W'(10);
   localparam int WireOctets = 20;
   localparam int MarginW = 17;
   localparam int ScaledW = MarginW + 5;
@@ -36,7 +44,6 @@ module bj_tx_lag
   localparam int Stages = 3;
 
   logic [NUM_CLASSES-1:0][LEN_W-1:0] sent_len;
-  logic [NUM_CLASSES-1:0][TTC_W-1:0] margin;
 
   // Stage 1: margin before the close and octets on the wire
   logic [NUM_CLASSES-1:0][MarginW-1:0] margin_q;
@@ -56,6 +63,13 @@ module bj_tx_lag
   logic [WireW-1:0] max_wire_q;
   logic [NUM_CLASSES-1:0] fresh_front;
 
+  // Side lanes
+  logic [NUM_SIDES-1:0][MarginW-1:0] side_margin_q;
+  logic [NUM_SIDES-1:0][LEN_W-1:0] side_wire_q;
+  logic [NUM_SIDES-1:0][ScaledW-1:0] side_scaled_margin_q;
+  logic [NUM_SIDES-1:0][WireW-1:0] side_scaled_wire_q;
+  logic [NUM_SIDES-1:0] side_fit_q;
+
   // Longest frame on the wire, scaled as in stage 2, and its cost
   localparam int MaxWire = MAX_FRAME_OCTETS + WireOctets;
   localparam logic [CostMulW-1:0] MaxCostMul = CostMulW'(MaxWire * 625);
@@ -69,25 +83,50 @@ module bj_tx_lag
     endcase
   endfunction
 
+  function automatic logic [LEN_W-1:0] sent_length(input logic [LEN_W-1:0] len,
+                                                   input bj_edit_e edit);
+    if (len == '0) return LEN_W'(MAX_FRAME_OCTETS);
+    case (edit)
+      EDIT_PUSH: return len + LEN_W'(4);
+      EDIT_POP:  return (len < LEN_W'(MIN_FRAME_OCTETS + 4)) ? LEN_W'(MIN_FRAME_OCTETS)
+                     : len - LEN_W'(4);
+      default:   return len;
+    endcase
+  endfunction
+
+  function automatic logic [WireW-1:0] wire_scaled(input logic [LEN_W-1:0] wire_len,
+                                                   input bj_speed_e speed);
+    case (speed)
+      SPEED_1G:  return WireW'(wire_len) << 3;
+      SPEED_2G5: return WireW'(wire_len) << 4;
+      SPEED_10G: return WireW'(wire_len) << 2;
+      default:   return WireW'(wire_len) << 3;
+    endcase
+  endfunction
+
+  // Time left before the close, less the check's latency, saturated
+  function automatic logic [MarginW-1:0] margin_of(input logic [TTC_W-1:0] ttc,
+                                                   input logic [TTC_W-1:0] latency);
+    logic [TTC_W-1:0] margin;
+    margin = ttc - latency;
+    if (ttc < latency) return '0;
+    if (margin > TTC_W'({MarginW{1'b1}})) return '1;
+    return MarginW'(margin);
+  endfunction
+
+  function automatic logic [ScaledW-1:0] margin_scaled(input logic [MarginW-1:0] margin,
+                                                       input bj_speed_e speed);
+    case (speed)
+      SPEED_1G: return ScaledW'(margin);
+      SPEED_2G5, SPEED_10G: return (ScaledW'(margin) << 2) + ScaledW'(margin);
+      default: return (ScaledW'(margin) << 4) + (ScaledW'(margin) << 3) + ScaledW'(margin);
+    endcase
+  endfunction
+
   // Sent length from the descriptor length and the edit
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (front_desc_i[c].len == '0) begin
-        sent_len[c] = LEN_W'(MAX_FRAME_OCTETS);
-      end else begin
-        case (front_desc_i[c].edit)
-          EDIT_PUSH: sent_len[c] = front_desc_i[c].len + LEN_W'(4);
-          EDIT_POP: begin
-            if (front_desc_i[c].len < LEN_W'(MIN_FRAME_OCTETS + 4)) begin
-              sent_len[c] = LEN_W'(MIN_FRAME_OCTETS);
-            end else begin
-              sent_len[c] = front_desc_i[c].len - LEN_W'(4);
-            end
-          end
-          default:   sent_len[c] = front_desc_i[c].len;
-        endcase
-      end
-      margin[c] = ttc_i[c] - LatencyNs;
+      sent_len[c] = sent_length(front_desc_i[c].len, front_desc_i[c].edit);
     end
   end
 
@@ -100,9 +139,7 @@ module bj_tx_lag
       speed_q <= speed_i;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         wire_len_q[c] <= sent_len[c] + LEN_W'(WireOctets);
-        if (ttc_i[c] < LatencyNs) margin_q[c] <= '0;
-        else if (margin[c] > TTC_W'({MarginW{1'b1}})) margin_q[c] <= '1;
-        else margin_q[c] <= MarginW'(margin[c]);
+        margin_q[c] <= margin_of(ttc_i[c], LatencyNs);
       end
     end
   end
@@ -119,25 +156,8 @@ module bj_tx_lag
     end else begin
       max_wire_q <= max_wire_scaled(speed_q);
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        case (speed_q)
-          SPEED_1G: begin
-            scaled_margin_q[c] <= ScaledW'(margin_q[c]);
-            scaled_wire_q[c]   <= WireW'(wire_len_q[c]) << 3;
-          end
-          SPEED_2G5: begin
-            scaled_margin_q[c] <= (ScaledW'(margin_q[c]) << 2) + ScaledW'(margin_q[c]);
-            scaled_wire_q[c]   <= WireW'(wire_len_q[c]) << 4;
-          end
-          SPEED_10G: begin
-            scaled_margin_q[c] <= (ScaledW'(margin_q[c]) << 2) + ScaledW'(margin_q[c]);
-            scaled_wire_q[c]   <= WireW'(wire_len_q[c]) << 2;
-          end
-          default: begin
-            scaled_margin_q[c] <= (ScaledW'(margin_q[c]) << 4) + (ScaledW'(margin_q[c]) << 3)
-                + ScaledW'(margin_q[c]);
-            scaled_wire_q[c] <= WireW'(wire_len_q[c]) << 3;
-          end
-        endcase
+        scaled_wire_q[c] <= wire_scaled(wire_len_q[c], speed_q);
+        scaled_margin_q[c] <= margin_scaled(margin_q[c], speed_q);
 
         // 625 x, the cost is this times 4096 (8 bits per octet, 320,000 units per bit)
         cost_mul_q[c] <= (CostMulW'(wire_len_q[c]) << 9) + (CostMulW'(wire_len_q[c]) << 6)
@@ -162,6 +182,28 @@ module bj_tx_lag
       end
     end
   end
+
+  // A side's frame goes through the same three stages against the time to
+  // close of its own class, with 10 ns for the 9.4 ns of the stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_margin_q        <= '0;
+      side_wire_q          <= '0;
+      side_scaled_margin_q <= '0;
+      side_scaled_wire_q   <= '0;
+      side_fit_q           <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        side_margin_q[s] <= margin_of(ttc_i[side_class_i[s]], SideLatencyNs);
+        side_wire_q[s] <= sent_length(side_desc_i[s].len, side_desc_i[s].edit) + LEN_W'(WireOctets);
+        side_scaled_margin_q[s] <= margin_scaled(side_margin_q[s], speed_q);
+        side_scaled_wire_q[s] <= wire_scaled(side_wire_q[s], speed_q);
+        side_fit_q[s] <= ScaledW'(side_scaled_wire_q[s]) <= side_scaled_margin_q[s];
+      end
+    end
+  end
+
+  assign side_fit_o = side_fit_q;
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_out
     assign fresh_front[c] = stale_q[c] == '0;

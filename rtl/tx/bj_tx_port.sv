@@ -76,6 +76,7 @@ module bj_tx_port
   logic [NUM_CLASSES-1:0] front_change;
   logic [NUM_CLASSES-1:0] fresh;
   logic [NUM_CLASSES-1:0] fit;
+  logic [NUM_SIDES-1:0] side_fit;
   logic [NUM_CLASSES-1:0][CostW-1:0] cost;
   logic [NUM_CLASSES-1:0] credit_ok;
   logic [NUM_CLASSES-1:0][CreditW-1:0] credit;
@@ -139,7 +140,10 @@ module bj_tx_port
       .ttc_i         (port_gate_i.ttc),
       .fresh_o       (fresh),
       .fit_o         (fit),
-      .cost_o        (cost)
+      .cost_o        (cost),
+      .side_desc_i   (side_desc),
+      .side_class_i  (busy_class),
+      .side_fit_o    (side_fit)
   );
 
   bj_tx_cbs u_cbs (
@@ -165,6 +169,7 @@ module bj_tx_port
       .gate_open_i     (port_gate_i.open),
       .fresh_i         (fresh),
       .fit_i           (fit),
+      .side_fit_i      (side_fit),
       .credit_ok_i     (credit_ok),
       .sw_hold_i       (hold_i),
       .sched_hold_i    (port_gate_i.hold),

@@ -6,7 +6,9 @@
 // side yields to every ready express class. A selected frame's first beat is
 // checked again at the MAC, where it waits while its gate is closed, while a
 // hold is requested (preemptable side) or while length-aware gating applies
-// and it did not fit at selection.
+// and the frame does not fit. Up to the 4 cycles after selection that the
+// check allows for, the selection's fit stands, and after that the side's own
+// check of its frame.
 
 `include "bj_assert.svh"
 
@@ -22,6 +24,7 @@ module bj_tx_select
     input  logic      [NUM_CLASSES-1:0] gate_open_i,
     input  logic      [NUM_CLASSES-1:0] fresh_i,
     input  logic      [NUM_CLASSES-1:0] fit_i,
+    input  logic      [  NUM_SIDES-1:0] side_fit_i,
     input  logic      [NUM_CLASSES-1:0] credit_ok_i,
     // Software hold, registered here, and the schedule's hold
     input  logic                        sw_hold_i,
@@ -48,6 +51,9 @@ module bj_tx_select
   logic [NUM_SIDES-1:0] side_open;
   logic [NUM_SIDES-1:0] lag_off;
   logic [NUM_SIDES-1:0] fit_q;
+  logic [NUM_SIDES-1:0][2:0] age_q;
+  logic [NUM_SIDES-1:0] late;
+  logic [NUM_SIDES-1:0] fits;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,24 +112,37 @@ module bj_tx_select
   // An express frame counts as eligible only once the side is idle
   assign exp_eligible_o = |eligible[SIDE_EXP] && !busy_i[SIDE_EXP];
 
-  // First beat check. The fit of a started frame is kept from its selection,
-  // because the class's fit already describes the next front entry by the
-  // time the first beat is ready. Preemption going inactive after the
-  // selection of an unchecked frame then blocks it unless it fitted anyway.
+  // First beat check. The class's fit already describes the next front entry
+  // by the time the first beat is ready, so the selection's fit is kept. The
+  // side's check of its own frame is valid from the fourth cycle after
+  // selection, with the time to close of three cycles before, and takes over
+  // from the fifth.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fit_q <= '0;
+      age_q <= '0;
     end else begin
       for (int s = 0; s < NUM_SIDES; s++) begin
-        if (start_o[s]) fit_q[s] <= fit_i[start_class_o[s]];
+        if (start_o[s]) begin
+          fit_q[s] <= fit_i[start_class_o[s]];
+          age_q[s] <= 3'd1;
+        end else if (!late[s]) begin
+          age_q[s] <= age_q[s] + 3'd1;
+        end
       end
     end
   end
 
-  assign first_block_o[SIDE_EXP] = !gate_open_i[busy_class_i[SIDE_EXP]] || !fit_q[SIDE_EXP];
-  assign first_block_o[SIDE_PRE] = hold_req || !gate_open_i[busy_class_i[SIDE_PRE]]
-      || !(fit_q[SIDE_PRE] || active_q);
+  for (genvar s = 0; s < NUM_SIDES; s++) begin : g_fits
+    assign late[s] = age_q[s] > 3'd4;
+    assign fits[s] = late[s] ? side_fit_i[s] : fit_q[s];
+  end
 
+  assign first_block_o[SIDE_EXP] = !gate_open_i[busy_class_i[SIDE_EXP]] || !fits[SIDE_EXP];
+  assign first_block_o[SIDE_PRE] = hold_req || !gate_open_i[busy_class_i[SIDE_PRE]]
+      || !(fits[SIDE_PRE] || active_q);
+
+  `BJ_ASSERT(SelAgeSaturates, age_q[SIDE_EXP] <= 3'd5 && age_q[SIDE_PRE] <= 3'd5)
   `BJ_ASSERT(SelNoPreStartUnderHold, start_o[SIDE_PRE] |-> !hold_req)
   `BJ_ASSERT(SelStartOpen, (start_o & ~open_i) == '0)
   `BJ_ASSERT(SelOneTransmitter, !active_q |-> !(start_o[SIDE_EXP] && start_o[SIDE_PRE]))
