@@ -94,19 +94,35 @@ side's frame (``busy_class_i``), and the first beat waits while it is high.
    * - Side
      - The first beat waits while
    * - Express
-     - The gate of its class is closed, or the frame did not fit at its
-       selection
+     - The gate of its class is closed, or the frame does not fit
    * - Preemptable
      - ``hold_req_o`` is high, the gate of its class is closed, or the
-       registered ``preempt_active_i`` is low and the frame did not fit at its
-       selection
+       registered ``preempt_active_i`` is low and the frame does not fit
 
-The fit is the one seen at selection (``fit_q`` in ``bj_tx_select``). We
-can't use the class's current fit, because by the time the first beat is
-ready it describes the class's next front entry. A preemptable frame selected
-while preemption was active skipped the length check, but its fit was still
-computed, so when preemption goes inactive before the first beat, the beat is
-offered only if the frame fitted.
+Which fit counts depends on how long ago the frame was selected
+(``age_q`` in ``bj_tx_select``, 1 in the cycle after the selection). Up to
+age 4 it is the fit seen at selection (``fit_q``). We can't use the class's
+current fit, because by the time the first beat is ready it describes the
+class's next front entry. The selection's check keeps 32 ns in hand, 21.9 ns
+for the 3 cycles of the check and the 4 from selection to the first beat
+with 10.1 ns to spare, so it covers a first beat up to age 4 and no later.
+From age 5 on the side's own lane in ``bj_tx_lag`` decides
+(``side_fit_o``). It runs the side's frame (``desc_o`` and ``busy_class_o``
+of the adapter) through the same three stages as the class lanes, every
+cycle, with 10 ns for those stages in place of 32, so a beat it lets go ends
+on the wire by the close. The lane's result is valid from age 4, because the
+adapter's records of the frame are loaded at the selection.
+
+On a network port the first beat comes at age 4 unless something blocks it,
+and the ``tx_express`` proof shows it for the express side, so only a
+blocked beat meets the lane. That happens when a hold or a status change
+keeps a preemptable frame back, when a gate closes under a frame because a
+list swap or a time step moved its close forward, and when such a gate opens
+again. The beat then waits until the gate is open, the hold is low and the
+frame fits what is left of the window, which may be a later window. A
+preemptable frame selected while preemption was active skipped the length
+check, so if preemption goes inactive before its first beat, the lane decides
+whether it goes.
 
 The adapter applies the block at its stream outputs. It follows each side's
 frames from the output handshakes, as the MAC does. While no frame is open on
@@ -117,18 +133,8 @@ never taken back. Tracking the frame from the handshakes makes the block
 cover whatever beat the MAC would take as the start of a frame, and the
 editor's own ``block_first_i`` is tied low.
 
-A blocked frame stays selected and in flight until its first beat goes, so
-a closed gate keeps it back until the gate opens again. With preemption
-inactive the other side waits as well. For a frame that passed length-aware
-gating this does not happen with a regular schedule, because the fit keeps
-32 ns in hand, 21.9 ns for the 3 cycles of the check and the 4 from
-selection to the first beat with 10.1 ns to spare, and on a network port the
-first beat always comes 4 cycles after the selection unless something blocks
-it. It happens
-when a hold or a status change keeps a preemptable frame past its gate's
-close, and when a list swap or a time step moves a close forward. A frame
-kept back by a hold is therefore offered in the cycle the hold falls only if
-its gate is open then.
+A blocked frame stays selected and in flight until its first beat goes. With
+preemption inactive the other side waits as well.
 
 While the registered ``preempt_active_i`` is low, a side selects only when the
 other side has nothing in flight. In flight (``flight_q`` in the adapter)

@@ -1679,7 +1679,9 @@ when CI stopped them two hours later.
      - A new frame on either side offers its first ``tvalid`` only while the
        gate of the class last selected on that side is open. An express
        frame, and a preemptable frame while the registered preemption status
-       is inactive, must also have fitted at its selection.
+       is inactive, must also fit: by the selection's check up to the fourth
+       cycle after selection, and by the side's own check (a free input
+       here) from the fifth.
    * - ``queue_manager``
      - ``bj_queue_manager`` with ``BJ_FORMAL`` (2 ports, 2 classes, 16
        descriptor entries, so the pool is dry at 12 queued copies), free
@@ -1725,7 +1727,9 @@ when CI stopped them two hours later.
        the frame's first beat at its stream output within 8 cycles, counted
        as ``bj_tx_assert_express`` counts, and never without such a cycle,
        whatever the preemptable side does. A wait in which the gate of the
-       frame's class closes is left out, as in the checker.
+       frame's class closes is left out, as in the checker. Without such a
+       closure the first beat is out by the fourth cycle after selection,
+       before the side's own length check takes over.
    * - ``tx_express_path``
      - ``bj_tx_fetch`` into ``bj_tx_editor`` of the express side, stored
        frames of 64 to 9,216 octets with every edit, free payload and MAC

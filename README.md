@@ -379,9 +379,10 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   Longer bursts are dropped at receive as `RX_DROP_COMMIT_FULL`.
 - At 65-octet frames a transmit side needs 8 cycles a frame against a wire time
   of 8.7 at 25 Gb/s, so one more cycle in that path would break line rate.
-- A preemptable frame kept back by a hold, or a frame whose close a list
-  swap or a time step moves forward, is still offered on the fit from its
-  own selection.
+- Length-aware gating works on the time to close of 3 cycles before. A
+  list swap or a time step that moves a close forward in the last 3 cycles
+  before a first beat, or between a selection and a first beat offered at
+  once 4 cycles later, is not seen by that beat's check.
 - The specification leaves open how long an express head may take to stage
   while the preemptable side's reads use the same banks
   (`inactive_express_first` allows 117 cycles after the last beat in, its
