@@ -328,9 +328,12 @@ Tests
        while the list runs, and at least 6 frames must have waited across a
        hold
      - Hold and release, Length-aware gating
-     - Fails at seed 85. All 8 class 0 frames are offered in the cycle the
-       hold falls, the first (772 octets, 634 ns on the wire) at 114,515 ns
-       with its gate closing at 114,814 ns
+     - Passes at seed 85 and at seeds 86, 87 and 88. At seed 85, 16 frames
+       waited across a hold, all 8 class 0 frames among them, and each class
+       0 frame left 3 cycles after its gate opened in the next cycle. Before
+       the side checked a late first beat again, every class 0 frame was
+       offered in the cycle the hold fell, the first (772 octets, 634 ns on
+       the wire) at 114,515 ns with its gate closing at 114,814 ns
    * - ``cbs``
      - A class shaped at 2 Gb/s on a 10 Gb/s port, backlogged beside a lower
        class. The wire bits of its frames selected in 64,000 cycles must be
