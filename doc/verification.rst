@@ -1661,14 +1661,18 @@ when CI stopped them two hours later.
        still on the other.
    * - ``tx_lag``
      - ``bj_tx_lag`` with ``BJ_FORMAL`` (2 classes), free time to close,
-       speed and front entries
+       speed, front entries and side frames
      - Whenever a class reads fresh, ``fit`` equals the rule of
        ``doc/interface.rst`` (length-aware gating) computed exactly in the
        harness: ``ceil((L' + 20) * 8 / R) + 32 <= ttc``, with ``ttc`` and the
        speed of three cycles before. A class with a known length reads fresh
        exactly when its front entry has not changed in the last three cycles.
        The harness lets a front entry change only in the cycle after
-       ``bj_tx_port`` flags it, and takes lengths up to 9,216 octets.
+       ``bj_tx_port`` flags it, and takes lengths up to 9,216 octets. In
+       every cycle each side's ``side_fit_o`` equals the same rule with 10 ns
+       in place of 32, on the side's length, edit and class and on ``ttc``
+       and the speed, all of three cycles before. The side's frame and class
+       change freely in every cycle, the class being one of the port's.
    * - ``tx_hold``
      - ``bj_tx_adapter`` of network port 0 and its ``bj_tx_select``, with
        ``BJ_FORMAL`` (2 classes, 32 cells), every input free
@@ -1778,9 +1782,9 @@ map and no invariants was still undecided by PDR after eight minutes.
 
 Together ``tx_select`` and ``tx_lag`` give requirement (3) at selection: the
 select proof takes ``fresh`` and ``fit`` as free inputs and shows a start
-needs both, and the lag proof shows what they mean. ``tx_lag`` takes about
-a minute on a loaded machine (16 s of CPU time), the other new jobs a few
-seconds. The same rules at the stream outputs are ``tx_hold`` and
+needs both, and the lag proof shows what they mean. ``tx_lag`` with the
+side lanes is decided by k-induction (bitwuzla) in 12 s of wall time (30 s
+of process time over both engines), the other new jobs in a few seconds. The same rules at the stream outputs are ``tx_hold`` and
 ``tx_gate`` (see "Hold, gate and express bound at the stream outputs"
 below).
 
@@ -1857,9 +1861,13 @@ stay within one pending return per queue of the pool.
 checks the two arbiter bounds, leaving out the grant slots that a VLAN table
 write skips.
 ``bj_tx_assert_lag`` and ``bj_tx_assert_select`` (``rtl/tx/``, bound by
-``tb_tx_port``) check the fit rule, the freshness and the stable front entry,
-and the other side's class at a start. The fit rule is checked only while the
-front entry holds a frame. An empty entry keeps the descriptor it last held,
+``tb_tx_port``, the lag checker also by ``tb_tx_port_net`` and ``tb_tx_ct``)
+check the fit rule, the freshness and the stable front entry, and the other
+side's class at a start. The fit rule of a class is checked only while the
+front entry holds a frame. Each side's fit (``LagSideFitExact``) is checked
+in every cycle from the third after reset, against the rule with 10 ns on
+the side's frame, class, ``ttc`` and speed of three cycles before, because
+the side's descriptor is reset and changes only at a selection. An empty entry keeps the descriptor it last held,
 or a random one after reset, because ``desc_q`` in ``bj_tx_stage`` has no
 reset, and its length can wrap in the rule's arithmetic. The lag checker is
 therefore bound into ``bj_tx_port``, where the entry's valid state
@@ -1910,6 +1918,12 @@ each failed there.
    * - ``tx_lag``
      - At 2.5 Gb/s the scaled margin is one larger (``5 * margin + 1``)
      - Fails in the base case at step 4 and in induction
+   * - ``tx_lag``
+     - The side lanes take 9 ns in place of 10
+     - Fails in the base case at step 4, on the side fit
+   * - ``tx_lag``
+     - The side lanes scale the margin by the speed of the current cycle
+     - Fails in the base case at step 4, on the side fit
    * - ``queue_manager``
      - A tail drop follows the threshold check only, so a copy refused
        because the pool is dry is not flagged
@@ -2090,9 +2104,31 @@ near 30.
 Both rules now hold for every frame. The two cases the earlier port harness
 had to leave out, a preemptable frame kept back by a hold past its gate's
 close and one selected while preemption was active whose first beat came
-after it went inactive, are blocked at the first beat. The fit is the one
-seen at selection, because the class's fit moves on to its next front entry,
-and how that fit relates to the time to close is the ``tx_lag`` proof.
+after it went inactive, are blocked at the first beat. Up to the fourth
+cycle after selection the fit is the one seen at selection, because the
+class's fit moves on to its next front entry, and from the fifth it is the
+side's own fit. How both relate to the time to close is the ``tx_lag``
+proof.
+
+``tb_tx_port_net`` has a case for a first beat kept back past the selection's
+check. With preemption inactive, a preemptable frame is selected while no
+close is ahead, and the bench raises the hold (the schedule's, or the
+software hold for one of them) in the next cycle. Under the hold, ``ttc`` of
+the class drops to the frame's wire time plus 9 ns and the hold is released.
+The first beat must not be offered in the next 300 cycles. Then ``ttc``
+becomes the wire time plus 10 ns, and the bench records the gate, ``ttc``
+and ``hold_req_o`` of every cycle and works out the first cycle, from the
+fifth after selection, in which the gate is open, the hold is low and the
+``ttc`` of three cycles before is at least the wire time plus 10 ns. The
+first beat must come in exactly that cycle. The case runs at each speed, for
+a kept, a pushed, a popped and a frame of unknown length (1,500 octets at
+25 Gb/s, 1,497 pushed at 10 Gb/s, 66 popped at 1 Gb/s, unknown at
+2.5 Gb/s). With ``bj_tx_select`` keeping the fit of the selection in every
+cycle, in a copy outside the tree, the bench fails on its first case, where
+the 1,500-octet frame is offered 32 cycles after selection, in the cycle the
+hold falls, with ``ttc`` at 496 ns against the 497 it needs. With the side
+lanes taking 11 ns in a copy of ``bj_tx_lag``, ``LagSideFitExact`` fails in
+the same case.
 
 The express bound on the same harness (``BJ_FV_EXPRESS``) is the job
 ``tx_express``. The wait is counted as ``bj_tx_assert_express`` counts it,

@@ -1,5 +1,5 @@
-// Checks of length-aware gating against the wire time of the front frame,
-// bound into bj_tx_port by testbenches.
+// Checks of length-aware gating against the wire time of the front frame
+// and of each side's frame, bound into bj_tx_port by testbenches.
 
 `include "bj_assert.svh"
 
@@ -15,16 +15,22 @@ module bj_tx_assert_lag
     input logic      [NUM_CLASSES-1:0]            front_valid_i,
     input logic      [NUM_CLASSES-1:0][TTC_W-1:0] ttc_i,
     input logic      [NUM_CLASSES-1:0]            fresh_o,
-    input logic      [NUM_CLASSES-1:0]            fit_o
+    input logic      [NUM_CLASSES-1:0]            fit_o,
+    input bj_desc_t  [  NUM_SIDES-1:0]            side_desc_i,
+    input bj_class_t [  NUM_SIDES-1:0]            side_class_i,
+    input logic      [  NUM_SIDES-1:0]            side_fit_o
 );
 
   localparam int Stages = 3;
+  localparam int ClassLatencyNs = 32;
+  localparam int SideLatencyNs = 10;
 
   // Cycles since reset, to skip the first pass through the stages, and
   // changes flagged in the last three cycles
   logic [Stages-1:0] known_q;
   logic [Stages-1:0][NUM_CLASSES-1:0] change_past_q;
   logic [NUM_CLASSES-1:0] changed;
+  logic [NUM_SIDES-1:0][TTC_W-1:0] side_ttc;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -41,6 +47,11 @@ module bj_tx_assert_lag
     for (int i = 0; i < Stages; i++) changed = changed | change_past_q[i];
   end
 
+  // Time to close of each side's class
+  always_comb begin
+    for (int s = 0; s < NUM_SIDES; s++) side_ttc[s] = ttc_i[side_class_i[s]];
+  end
+
   // An empty front entry keeps whatever descriptor it last held, or none
   // since reset, so its length can be anything and only held entries are checked
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
@@ -54,7 +65,18 @@ module bj_tx_assert_lag
                |-> fresh_o[c] == !changed[c])
     `BJ_ASSERT(LagFitExact,
                front_valid_i[c] && fresh_o[c] && known_q[Stages-1] |-> fit_o[c] == fits(
-                   front_desc_i[c].len, front_desc_i[c].edit, $past(ttc_i[c], 3), $past(speed_i, 3)
+                   front_desc_i[c].len, front_desc_i[c].edit, $past(ttc_i[c], 3), $past(speed_i, 3),
+                   ClassLatencyNs
+               ))
+  end
+
+  // A side's frame and class are reset and change only at a selection, so
+  // every cycle is checked, idle sides included
+  for (genvar s = 0; s < NUM_SIDES; s++) begin : g_side
+    `BJ_ASSERT(LagSideFitExact,
+               known_q[Stages-1] |-> side_fit_o[s] == fits(
+                   $past(side_desc_i[s].len, 3), $past(side_desc_i[s].edit, 3),
+                   $past(side_ttc[s], 3), $past(speed_i, 3), SideLatencyNs
                ))
   end
 
@@ -69,5 +91,8 @@ bind bj_tx_port bj_tx_assert_lag u_tx_assert_lag (
     .front_valid_i (held),
     .ttc_i         (port_gate_i.ttc),
     .fresh_o       (fresh),
-    .fit_o         (fit)
+    .fit_o         (fit),
+    .side_desc_i   (side_desc),
+    .side_class_i  (busy_class),
+    .side_fit_o    (side_fit)
 );

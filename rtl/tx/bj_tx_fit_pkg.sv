@@ -4,16 +4,19 @@
 package bj_tx_fit_pkg;
   import bj_pkg::*;
 
-  localparam int LatencyNs = 32;
   localparam int WireOctets = 20;
   localparam int CalcW = 48;
 
   // The rule at twice the rate, so 2.5 Gb/s stays whole:
-  // (L' + 20) * 16 <= (ttc - 32) * 2R
+  // (L' + 20) * 16 <= (ttc - latency) * 2R. The class lanes take 32 ns of
+  // latency and the side lanes 10 ns.
   function automatic logic fits(input logic [LEN_W-1:0] len, input bj_edit_e edit,
-                                input logic [TTC_W-1:0] ttc, input bj_speed_e speed);
+                                input logic [TTC_W-1:0] ttc, input bj_speed_e speed,
+                                input int latency_ns);
     logic [CalcW-1:0] sent;
     logic [CalcW-1:0] rate2;
+    logic [CalcW-1:0] latency;
+    latency = CalcW'(latency_ns);
     if (len == '0) sent = CalcW'(MAX_FRAME_OCTETS);
     else if (edit == EDIT_PUSH) sent = CalcW'(len) + CalcW'(4);
     else if (edit == EDIT_POP && 32'(len) < MIN_FRAME_OCTETS + 4) sent = CalcW'(MIN_FRAME_OCTETS);
@@ -25,8 +28,8 @@ package bj_tx_fit_pkg;
       SPEED_10G: rate2 = CalcW'(20);
       default:   rate2 = CalcW'(50);
     endcase
-    return 32'(ttc) >= LatencyNs &&
-        (sent + CalcW'(WireOctets)) * CalcW'(16) <= (CalcW'(ttc) - CalcW'(LatencyNs)) * rate2;
+    return CalcW'(ttc) >= latency &&
+        (sent + CalcW'(WireOctets)) * CalcW'(16) <= (CalcW'(ttc) - latency) * rate2;
   endfunction
 
 endpackage

@@ -1071,6 +1071,38 @@ module tb_tx_port
     window_close_shown <= window_close;
   end
 
+  // Record of one class's gate and the hold request in every cycle, for a
+  // preemptable frame kept back past its selection. The hold rises in the
+  // cycle after the selection, so the first beat cannot leave on the
+  // selection's own check.
+  bit late_run = 1'b0;
+  bit late_arm = 1'b0;
+  bit late_sched = 1'b1;
+  int late_class = 0;
+  int late_select = -1;
+  int late_offer = -1;
+  longint late_ttc[$];
+  bit late_open[$];
+  bit late_hold[$];
+
+  always @(posedge clk) begin
+    if (late_run) begin
+      late_ttc.push_back(longint'(gate.ttc[late_class]));
+      late_open.push_back(gate.open[late_class]);
+      late_hold.push_back(hold_req);
+      if (late_arm && dut.start[SIDE_PRE]) begin
+        if (int'(dut.start_class[SIDE_PRE]) != late_class)
+          $fatal(1, "class %0d selected in place of class %0d", dut.start_class[SIDE_PRE],
+                 late_class);
+        late_select = late_ttc.size() - 1;
+        late_arm = 1'b0;
+        if (late_sched) gate.hold <= 1'b1;
+        else hold <= 1'b1;
+      end
+      if (tx_frame[SIDE_PRE] && late_offer < 0) late_offer = late_ttc.size() - 1;
+    end
+  end
+
   // Time counter model, 3 ns a cycle
   always @(posedge clk) begin
     if (tb_time.ns >= NS_PER_SEC - 3) begin
@@ -1422,6 +1454,69 @@ module tb_tx_port
     lag_case(cls, 0, MAX_FRAME_OCTETS, EDIT_KEEP, 1'b0, 100_000, 1'b1);
   endtask
 
+  // A preemptable frame with preemption inactive is selected while no close
+  // is ahead and then kept back by a hold. Meanwhile the close moves in to
+  // 9 ns short of its wire time plus 10 ns, and the hold is released. The
+  // first beat must wait, and must be offered in the first cycle in which the
+  // gate is open, the hold is low and the time to close of 3 cycles before is
+  // at least the wire time plus 10 ns.
+  task automatic late_release_case(int cls, bj_speed_e speed, int kind, int len, bj_edit_e edit,
+                                   bit unknown_len, bit from_schedule);
+    int sent;
+    int w;
+    int want = -1;
+    int start_count = starts_of(cls);
+    if (unknown_len) sent = MAX_FRAME_OCTETS;
+    else if (edit == EDIT_PUSH) sent = len + 4;
+    else if (edit == EDIT_POP) sent = len - 4 < MIN_FRAME_OCTETS ? MIN_FRAME_OCTETS : len - 4;
+    else sent = len;
+    w = wire_ns(sent, speed);
+    cfg.speed <= speed;
+    gate_default();
+    wait_cycles(4);
+
+    late_class = cls;
+    late_sched = from_schedule;
+    late_select = -1;
+    late_offer = -1;
+    late_ttc = {};
+    late_open = {};
+    late_hold = {};
+    late_arm = 1'b1;
+    late_run = 1'b1;
+    enqueue(cls, kind, len, edit, 1'b0, unknown_len);
+    while (late_select < 0) @(posedge clk);
+
+    // Close moves in under the hold, then the hold ends
+    wait_cycles(20);
+    gate.ttc[cls] <= TTC_W'(w + 9);
+    wait_cycles(10);
+    gate.hold <= 1'b0;
+    hold <= 1'b0;
+    wait_cycles(300);
+    if (late_offer >= 0)
+      $fatal(1, "class %0d, %0d octets (%0d ns), offered %0d cycles after selection, ttc %0d",
+             cls, sent, w, late_offer - late_select, w + 9);
+
+    // Just long enough
+    gate.ttc[cls] <= TTC_W'(w + 10);
+    wait_cycles(20);
+    late_run = 1'b0;
+    for (int t = late_select + 5; t < late_ttc.size() && want < 0; t++) begin
+      if (!late_hold[t] && late_open[t] && late_ttc[t-3] >= longint'(w + 10)) want = t;
+    end
+    if (want < 0) $fatal(1, "late release case: no cycle in the record lets the frame go");
+    if (late_offer != want)
+      $fatal(1, "class %0d, %0d octets (%0d ns), offered %0d cycles after selection, want %0d",
+             cls, sent, w, late_offer - late_select, want - late_select);
+    gate_default();
+    wait_idle();
+    if (starts_of(cls) != start_count + 1) $fatal(1, "class %0d frame lost after its release", cls);
+    $display("%s: late release, class %0d, %0d ns on the wire, offered %0d cycles after selection",
+             TbName, cls, w, late_offer - late_select);
+    checks++;
+  endtask
+
   // A closed gate holds its class back while another class goes on
   task automatic gate_closed_case(int cls, int other);
     int start_count = starts_of(cls);
@@ -1723,6 +1818,11 @@ module tb_tx_port
     one_tx_check = 1'b1;
     wait_cycles(4);
     lag_tests(5);
+    late_release_case(5, SPEED_25G, 0, 1500, EDIT_KEEP, 1'b0, 1'b1);
+    late_release_case(6, SPEED_10G, 0, 1497, EDIT_PUSH, 1'b0, 1'b1);
+    late_release_case(4, SPEED_1G, 2, 66, EDIT_POP, 1'b0, 1'b0);
+    late_release_case(7, SPEED_2G5, 0, 200, EDIT_KEEP, 1'b1, 1'b1);
+    cfg.speed <= SPEED_25G;
     sink_ready_pct = 75;
     exp_mark = start_log[SIDE_EXP].size();
     pre_mark = start_log[SIDE_PRE].size();
