@@ -1867,7 +1867,15 @@ side's class at a start. The fit rule of a class is checked only while the
 front entry holds a frame. Each side's fit (``LagSideFitExact``) is checked
 in every cycle from the third after reset, against the rule with 10 ns on
 the side's frame, class, ``ttc`` and speed of three cycles before, because
-the side's descriptor is reset and changes only at a selection. An empty entry keeps the descriptor it last held,
+the side's descriptor is reset and changes only at a selection. With the
+side check bound, the top-level tests ``lag``, ``lag_close_1g``,
+``lag_close_2g5``, ``preempt_inactive_hold``, ``hold``,
+``release_cancels_hold``, ``inactive_express_first``, ``smoke``,
+``gate_accuracy``, ``gate_swap_past``, ``time_step_lists``,
+``preempt_suspend``, ``express_delay``, ``ct_latency``, ``ct_cond_gate``,
+``start_align``, ``preempt_churn`` and ``tput_64`` were run at their suite
+seeds and pass, as do ``tb_tx_port``, ``tb_tx_port_net`` (also with
+``+start_delay=15``) and ``tb_tx_ct`` at seed 1. An empty entry keeps the descriptor it last held,
 or a random one after reset, because ``desc_q`` in ``bj_tx_stage`` has no
 reset, and its length can wrap in the rule's arithmetic. The lag checker is
 therefore bound into ``bj_tx_port``, where the entry's valid state
