@@ -28,6 +28,11 @@ endfunction
 
 // Write checked against the model's response
 task reg_write(int addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+  longint t_handshake;
+  reg_write_timed(addr, data, strb, t_handshake);
+endtask
+
+task reg_write_timed(int addr, logic [31:0] data, logic [3:0] strb, output longint t_handshake);
   bj_axil_cmd c;
   logic [1:0] expected;
   int p;
@@ -63,6 +68,7 @@ task reg_write(int addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     hold_value[p]   = new_hold;
     hold_tracked[p] = 1;
   end
+  t_handshake = c.t_handshake;
 endtask
 
 task reg_read_raw(int addr, output logic [31:0] data, output logic [1:0] resp,

@@ -17,6 +17,7 @@ package bj_tb_test_pkg;
     `include "bj_tests_small.svh"
     `include "bj_tests_sched.svh"
     `include "bj_tests_txorder.svh"
+    `include "bj_tests_late.svh"
     `include "bj_tests_stats.svh"
     `include "bj_tests_learn.svh"
     `include "bj_tests_psfp.svh"

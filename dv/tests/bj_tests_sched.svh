@@ -1044,6 +1044,7 @@ task run_sched_test(string name);
     "release_cancels_hold": test_release_cancels_hold();
     "lag": test_lag();
     "preempt_inactive_hold": test_preempt_inactive_hold();
+    "lag_late_offer": test_lag_late_offer();
     "cbs": test_cbs();
     "cbs_blocked": test_cbs_blocked();
     "stats_reset": test_stats_reset();
