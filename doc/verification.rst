@@ -313,6 +313,47 @@ Tests
      - Preemption inactive, Hold and release
      - Passes. 12 of 12 switches with a preemptable frame in flight, 80
        express starts checked
+   * - ``lag_late_offer``
+     - A frame whose first beat is kept back past the fourth cycle after its
+       selection must be offered in the first cycle in which its gate is
+       open, the hold is low and ``W + 10 <= ttc`` 3 cycles earlier holds.
+       Each round queues a low class frame beside a higher class frame whose
+       gate is closed while the low one can be selected. A frame that was
+       selected before the hold or the close leaves ahead of the higher
+       class, so the test can tell a kept-back frame from one selected
+       afresh. Three phases run on ports of their own, and each sweeps the
+       hold or time set over 8 or 10 cycles around the selection. On port 1,
+       with preemption inactive, ``SW_HOLD`` rises just after class 2 opens
+       and is cleared with less time to close than the wire time, and in
+       every fourth round with up to 31 ns more. On port 2 the frame is
+       selected while preemption is active, ``SW_HOLD`` keeps it back,
+       preemption goes inactive and the hold is cleared in a 250 ns window.
+       On port 3 a ``TIME_CTRL.SET`` lands just after express class 6 opens.
+       It stops the list and leaves the admin states, which close classes 6
+       and 7, and the next list opens class 6 for 300 ns first. Every first
+       beat must come with its gate open and, under length-aware gating,
+       with its wire time within the close. Every frame must arrive, the
+       buffer must be idle after each phase, and each phase needs 3 rounds
+       that reach the late release. Starts within 8 cycles of a time set are
+       not checked, because the cycle in which a set stops a list is not
+       specified. A ``STEP`` can't close a gate between selection and first
+       beat, because the running entries move with the counter and the
+       restart that follows is in ``ttc`` thousands of cycles ahead. Neither
+       can a list swap, because ``ttc`` includes the new list from the third
+       cycle after ``SCHEDULED``, which comes at least 24 cycles before the
+       CCT with the smallest setup lead of 700 ns. ``+LATE_PHASES=<mask>``
+       runs a subset of the phases (bits 0 to 2)
+     - Gates and hold, Length-aware gating, Preemption inactive
+     - Passes at seeds 85 to 88. Each seed has 8 of 16 software-hold rounds
+       at the late release (6 waiting for a later window, 2 fitting what
+       was left), 8 of 16 rounds with preemption going inactive and 6 of 20
+       time-set rounds, all of which wait for a later window. It checks 104
+       first beats, and none falls within 8 cycles of a set. Before the late
+       first-beat check was in the design, the software hold and time set
+       phases offered the kept frame at its release with 97 ns and 300 ns
+       to close (wire times 303 ns and 383 ns), and with preemption going
+       inactive the frame was still kept back 820 cycles after its release,
+       past the window it fits
    * - ``cbs``
      - A class shaped at 2 Gb/s on a 10 Gb/s port, backlogged beside a lower
        class. The wire bits of its frames selected in 64,000 cycles must be

@@ -11,14 +11,14 @@ localparam int LATE_HOLD_ROUNDS = 16;
 localparam int LATE_INACTIVE_ROUNDS = 16;
 localparam int LATE_SET_ROUNDS = 20;
 localparam int LATE_MIN = 3;
-localparam int LATE_SLACK = 8;
+localparam int LATE_RECHECK_NS = 10;
 localparam int LATE_SET_BAND = 8;
 
 int late_class_of[int];
 longint late_write_lead = 1;
 longint late_skip_from[NUM_NET_PORTS][$];
 longint late_skip_to[NUM_NET_PORTS][$];
-longint late_lag_max;
+int late_waited;
 
 // A register write whose handshake should come in cycle target, using the lead of the last one
 task late_write(int addr, logic [31:0] data, longint target, output longint t_handshake);
@@ -44,12 +44,12 @@ function bit late_lag_applies(int p, int side, longint t);
   return gates.active_at[p].exists(t - 1) && !gates.active_at[p][t-1] && !gates.active_at[p][t];
 endfunction
 
-// A first beat may go out in cycle t after the first 4 cycles from its selection
+// A first beat may go out in cycle t from the fifth cycle after its selection
 function bit late_fits(int p, int side, int tclass, longint w, longint t);
   if (!gates.states_at[p].exists(t) || !gates.states_at[p][t][tclass]) return 0;
   if (side == SIDE_PRE && gates.hold_at[p][t]) return 0;
   if (!late_lag_applies(p, side, t)) return 1;
-  return gates.ttc_at[p][tclass].exists(t - 3) && gates.ttc_at[p][tclass][t-3] >= w + LAG_MARGIN_NS;
+  return gates.ttc_at[p][tclass].exists(t - 3) && gates.ttc_at[p][tclass][t-3] >= w + LATE_RECHECK_NS;
 endfunction
 
 function bj_frame late_frame(int p, int octets, int tclass);
@@ -76,7 +76,7 @@ function bit late_round(string label, int p, int side, int round, bj_frame x, bj
   sx = start_of(p, x.id);
   sy = start_of(p, y.id);
   check(sx != null, $sformatf(
-        "%s round %0d: frame id %0d kept back for ever, no first beat by cycle %0d (released at %0d)",
+        "%s round %0d: frame id %0d still kept back at cycle %0d, through the window it fits after its release at %0d",
         label, round, x.id, stop_at, from));
   check(sy != null, $sformatf("%s round %0d: frame id %0d of the higher class never left by cycle %0d",
                               label, round, y.id, stop_at));
@@ -101,12 +101,12 @@ function bit late_round(string label, int p, int side, int round, bj_frame x, bj
   check(gates.ttc_at[p][tclass][t] >= w, $sformatf(
         "%s round %0d: frame of %0d octets kept back was offered at cycle %0d with %0d ns to close, its wire time is %0d ns",
         label, round, sx.octets, t, gates.ttc_at[p][tclass][t], w));
-  check(gates.ttc_at[p][tclass][t-3] >= w + LAG_MARGIN_NS, $sformatf(
+  check(gates.ttc_at[p][tclass][t-3] >= w + LATE_RECHECK_NS, $sformatf(
         "%s round %0d: frame kept back was offered at cycle %0d with %0d ns to close 3 cycles before, it needs %0d",
-        label, round, t, gates.ttc_at[p][tclass][t-3], w + LAG_MARGIN_NS));
-  check(fit >= 0 && t <= fit + LATE_SLACK, $sformatf(
+        label, round, t, gates.ttc_at[p][tclass][t-3], w + LATE_RECHECK_NS));
+  check(fit >= 0 && t == fit, $sformatf(
         "%s round %0d: frame kept back fits from cycle %0d and was offered at %0d", label, round, fit, t));
-  lag = t - fit;
+  lag = fit - from;
   return 1;
 endfunction
 
@@ -152,22 +152,23 @@ task late_phase_end(string label, int p, longint from, int late, int rounds);
   check(sb.outstanding == 0, $sformatf("%s: %0d frames still expected", label, sb.outstanding));
   late_check_starts(label, p, from, cycle, checked, skipped);
   check_idle();
-  $display("FIGURE lag_late_offer %s %0d of %0d rounds reached the late release, %0d cycles at most from fitting to the offer, %0d first beats checked, %0d at a time set unchecked",
-           label, late, rounds, late_lag_max, checked, skipped);
+  $display("FIGURE lag_late_offer %s %0d of %0d rounds reached the late release, %0d of them waited for a later window, %0d first beats checked, %0d at a time set unchecked",
+           label, late, rounds, late_waited, checked, skipped);
   check(late >= LATE_MIN, $sformatf("%s: only %0d of %0d rounds kept a selected frame back", label,
                                     late, rounds));
 endtask
 
 // Phase 1. Preemption is inactive, so the preemptable side applies length-aware gating. Class
 // 2 opens at 2,000 ns into the cycle and we raise SW_HOLD a few cycles after its opening, where
-// a frame waiting for it is selected. The hold is cleared near the end of that window, with
-// less time to close than the frame needs. The frame must wait for class 2 to open again at
-// 4,500 ns, and leaves ahead of the class 3 frame that waited beside it.
+// a frame waiting for it is selected. The hold is cleared near the end of that window, mostly
+// with less time to close than the frame's wire time. Unless it fits what is left, the frame
+// must wait for class 2 to open again at 4,500 ns, and it leaves ahead of the class 3 frame
+// that waited beside it.
 task late_hold_phase(longint base, bj_gate_list l, output int late);
   int p;
   p = LATE_HOLD_PORT;
   late = 0;
-  late_lag_max = 0;
+  late_waited = 0;
   for (int k = 0; k < LATE_HOLD_ROUNDS; k++) begin
     longint c0;
     longint open;
@@ -187,13 +188,14 @@ task late_hold_phase(longint base, bj_gate_list l, output int late);
     w = wire_ns(p, octets);
     open = gates.cycle_at(c0 + 2000);
     late_hold(p, 1, open + 2 + k % 8, rise);
-    // Mostly shorter than the wire time, and now and then within the 32 ns margin
+    // Mostly shorter than the wire time, and now and then up to 32 ns longer, on either side of
+    // the 10 ns the check after release needs
     to_close = (k % 4 == 3) ? rnd_range(w, w + LAG_MARGIN_NS - 1) : rnd_range(40, w - 1);
     late_hold(p, 0, gates.cycle_at(c0 + 4000 - to_close), fall);
     while (cycle < gates.cycle_at(c0 + l.cycle_time) - 10) wait_cycles(10);
     if (late_round("software hold", p, SIDE_PRE, k, x, y, rise, fall, cycle, lag)) begin
       late++;
-      if (lag > late_lag_max) late_lag_max = lag;
+      if (lag > 0) late_waited++;
     end
   end
 endtask
@@ -206,7 +208,7 @@ task late_inactive_phase(longint base, bj_gate_list l, output int late);
   int p;
   p = LATE_INACTIVE_PORT;
   late = 0;
-  late_lag_max = 0;
+  late_waited = 0;
   for (int k = 0; k < LATE_INACTIVE_ROUNDS; k++) begin
     longint c0;
     longint open;
@@ -228,7 +230,7 @@ task late_inactive_phase(longint base, bj_gate_list l, output int late);
     while (cycle < gates.cycle_at(c0 + l.cycle_time) - 10) wait_cycles(10);
     if (late_round("preemption going inactive", p, SIDE_PRE, k, x, y, rise, fall, cycle, lag)) begin
       late++;
-      if (lag > late_lag_max) late_lag_max = lag;
+      if (lag > 0) late_waited++;
     end
   end
   preempt_active[p] = 1;
@@ -246,7 +248,7 @@ task late_set_phase(longint base, bj_gate_list l, output int late);
   bj_frame y;
   p = LATE_SET_PORT;
   late = 0;
-  late_lag_max = 0;
+  late_waited = 0;
   cct = base;
   for (int k = 0; k < LATE_SET_ROUNDS; k++) begin
     longint open;
@@ -286,7 +288,7 @@ task late_set_phase(longint base, bj_gate_list l, output int late);
     if (late_round("time set", p, SIDE_EXP, k, x, y, band_to + 1, gates.cycle_at(next), cycle, lag))
     begin
       late++;
-      if (lag > late_lag_max) late_lag_max = lag;
+      if (lag > 0) late_waited++;
     end
     cct = next;
   end
