@@ -252,7 +252,6 @@ task late_set_phase(longint base, bj_gate_list l, output int late);
   cct = base;
   for (int k = 0; k < LATE_SET_ROUNDS; k++) begin
     longint open;
-    longint w;
     longint t_request;
     longint next;
     longint set_at;
