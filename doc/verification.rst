@@ -1206,7 +1206,11 @@ matching line nearest to the number, so a rework usually only moves the
 number. Where a rework rewrote the line itself, the row was rewritten to put
 the same fault on the line that now does that job: M60 (statistics
 accumulator), M71 and M119 (commit result) and M121 (pending count of the
-reworked commit contexts). Five rows changed their catching test: M47 is
+reworked commit contexts). The late first-beat check moved the margin of
+``bj_tx_lag`` into a function and has the first-beat block of
+``bj_tx_select`` read ``fits`` instead of ``fit_q``, so M47 (margin at the
+latency), M245, M247, M248 and M273 (first-beat block) and M249 (fit kept at
+selection) were rewritten in the same way. Five rows changed their catching test: M47 is
 proved equivalent by Yosys, M49 is caught by ``tb_tx_port``, M91 and M92 run
 ``tb_gate_dense``, and M39 went to the top-level ``psfp_gate_reset`` and back
 to ``tb_psfp`` once the reset checks were in.
