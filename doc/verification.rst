@@ -2211,47 +2211,83 @@ beat's handshake, the express frame is selected at step 8 and a preemptable
 frame at step 10, and the express first beat is held back from
 step 11 while the preemptable frame is in progress.
 
-Rows M240 to M249 of ``dv/mutants/mutants.tsv`` plant faults in the block.
-M240 (``tx_hold``), M245 and M248 (``tx_gate``) were run against the jobs
-and fail them, and M241 fails ``tb_tx_port``. A bounded run with M244 failed
-``tx_gate`` at step 8. The other rows have not been run yet.
+Rows M240 to M249 of ``dv/mutants/mutants.tsv`` plant faults in the block,
+M278 to M280 in the age of the selection and M275 to M277 in the side lanes
+of ``bj_tx_lag``. All of them were run with ``dv/mutants/run.sh sel first
+express`` on the tree with the side lanes' proof, and all were killed. Each
+formal row fails in the base case of its job, on the property and at the
+step below. M273 of the same run failed the bounded express job at step 13,
+after 4 min 11 s of wall time.
 
 .. list-table::
    :header-rows: 1
 
    * - Row
      - Fault in the copy
-     - Caught by
+     - Failed
    * - M240
      - Selection drops the hold from the preemptable block
-     - ``tx_hold``
+     - ``tx_hold``, hold, step 11
    * - M241
      - The adapter never blocks a first beat
-     - ``tb_tx_port`` (``AdapterNoFirstUnderBlock``)
+     - ``tb_tx_port``, ``AdapterNoFirstUnderBlock``
    * - M242
      - ``tvalid`` ignores the block
-     - ``tx_hold``
+     - ``tx_hold``, hold, step 11
    * - M243
      - A beat taken in its cycle still counts as shown
-     - ``tx_hold``
+     - ``tx_hold``, record of the shown beat, step 8
    * - M244
      - A side never closes its open frame
-     - ``tx_gate``
+     - ``tx_gate``, record of the open frame, step 8
    * - M245
      - The express block drops the gate
-     - ``tx_gate``
+     - ``tx_gate``, gate, step 7
    * - M246
      - The preemptable block drops the gate and the fit
-     - ``tx_gate``
+     - ``tx_gate``, gate, step 11
    * - M247
      - The express block reads the other side's class
-     - ``tx_gate``
+     - ``tx_gate``, gate, step 7
    * - M248
      - The preemptable block drops the fit
-     - ``tx_gate``
+     - ``tx_gate``, preemptable fit, step 11
    * - M249
      - The kept fit is taken from the side's old class
-     - ``tx_gate``
+     - ``tx_gate``, record of the kept fit, step 3
+   * - M278
+     - The side's own fit takes over from the sixth cycle after selection
+     - ``tx_gate``, record of the age, step 7
+   * - M279
+     - A selection does not restart the age
+     - ``tx_gate``, record of the age, step 4
+   * - M280
+     - A late first beat still goes on the fit of the selection
+     - ``tx_gate``, express fit, step 7
+   * - M275
+     - The side lanes take 9 ns in place of 10
+     - ``tx_lag``, side fit, step 4
+   * - M276
+     - A side lane reads the time to close of the other side's class
+     - ``tx_lag``, side fit, step 4
+   * - M277
+     - A side lane's margin skips its second stage, so it is a cycle newer than the wire time
+     - ``tx_lag``, side fit, step 4
+
+M278 and M279 fail first on the harness's record of the age. We also ran
+them, and M280, against a copy of the harness without that record, as a
+bounded check of 12 steps that passes on the design. There each fails on a
+first beat's fit, M278 and M280 at step 7 on the express side and M279 at
+step 11 on the preemptable side.
+
+``tb_tx_port_net`` also fails on M275 to M278 and on M280, on
+``LagSideFitExact``, ``SelAgeSaturates`` and its late-release case, but
+passes with M279. Without the restart the age stays at 5 after its first
+count, so every first beat goes on the side's own fit, which in the first
+cycles after a selection still describes the side's previous frame.
+``tx_gate`` fails on it with a preemptable frame that was selected while
+preemption was active and offers its first beat within four cycles, after
+preemption went inactive, on the fit of the frame before.
 
 The concurrent checks of ``bj_tx_assert_express`` state the same properties
 for simulation at full size. ``PortNoPreFirstUnderHold`` and

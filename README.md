@@ -249,11 +249,14 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   | Commit | 77,595 | 100,000 | current |
   | Receive adapter, network port | 48,979 | 60,000 | current |
   | Queue manager | 100,070 | 120,000 | before the descriptor reserve |
-  | Transmit port, network port | 128,177 | 100,000 | staging hand-over on a status change (commit 705e867; +111 ps synthesized, +163 ps buffered), a miss |
+  | Transmit port, network port | 133,016 | 100,000 | late first-beat check (commit 9065087; +228 ps synthesized, +211 ps buffered), a miss |
   | Buffer manager | 349,965 | 300,000 | bank wheel, a miss |
   | Stream filtering | 282,351 | 300,000 | current |
   | Management | 262,234 | 200,000 | before the statistics adder change |
   | Gate engine | 959,131 | 150,000 | before next-close times, a miss after three reworks |
+
+  The transmit port's length-aware gating (`bj_tx_lag`), with the side
+  lanes of the late first-beat check, is 15,234 of its cells.
 
   Stream identification now keeps each entry in its compared form and
   loads it through one gate per bit, which took stream filtering from
@@ -327,7 +330,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   lines or more over those runs, 124 of 158 covergroup bins hit
   (`doc/verification.rst`). A full run takes well over an hour, so CI does
   not run `make coverage`.
-- Planted faults: 167 rows in `dv/mutants/mutants.tsv`, two waived.
+- Planted faults: 173 rows in `dv/mutants/mutants.tsv`, two waived.
   `make mutants` fails on a survivor, a row that does not build or a time-out.
   In the last full run, in `.ci/run` (about 60 minutes in all on 8 cores),
   164 rows were killed,
@@ -347,7 +350,13 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   9 minutes). M274 lets staging move an entry's reads to the other side
   while some are in flight, and `tb_tx_port_net` started 15 cycles later
   catches it with `StageEntryOneSide`. Each was killed when run alone with
-  `dv/mutants/run.sh`, and again in that full run.
+  `dv/mutants/run.sh`, and again in that full run. The late first-beat
+  check came after that run. Its rows are M275 to M277 (side lanes, caught
+  by `tx_lag`) and M278 to M280 (age of the selection, caught by
+  `tx_gate`), and the rows on the lines it rewrote in `bj_tx_lag` and
+  `bj_tx_select` now plant their faults on the new lines. The 24 rows of
+  `dv/mutants/run.sh sel first express` were run on this tree, and 23 were
+  killed and M47 proved equivalent. The rest of the table was not run again.
 - Every top-level test, the 88 of `dv/tests/tests.txt` on the full build
   and the 3 of `dv/tests/tests_reduced.txt` on the reduced one, was run at
   seeds 303 and 404, outside the suite's, on the RTL before the staging
