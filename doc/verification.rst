@@ -2217,7 +2217,10 @@ of ``bj_tx_lag``. All of them were run with ``dv/mutants/run.sh sel first
 express`` on the tree with the side lanes' proof, and all were killed. Each
 formal row fails in the base case of its job, on the property and at the
 step below. M273 of the same run failed the bounded express job at step 13,
-after 4 min 11 s of wall time.
+after 4 min 11 s of wall time. On the same tree without a fault,
+``tb_tx_port`` and ``tb_tx_port_net`` pass at seed 1, ``tx_hold``,
+``tx_gate`` and ``tx_lag`` prove, and the bounded express job passes its 20
+steps in 23 minutes.
 
 .. list-table::
    :header-rows: 1
