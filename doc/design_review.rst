@@ -406,6 +406,21 @@ case in the test plan (``doc/verification.rst``).
        cell k. ``StageWriteInOrder`` and ``StageEntryOneSide`` check it.
      - ``tb_tx_port_net_delay15``, ``tb_tx_port_net`` at start delays 0, 3,
        7, 15, 30 and 61 with seeds 1 to 4, planted fault M274
+   * - CR26
+     - major
+     - A first beat kept back past the fourth cycle after its selection, by
+       a hold, a closed gate or preemption going inactive, is offered on the
+       fit found at selection. A preemptable frame held through a
+       Set-And-Hold entry and released into a 300 ns window runs past its
+       close, and a frame selected while preemption was active, with no
+       fit then, stays back while preemption is inactive.
+     - Each side checks its own frame every cycle in ``bj_tx_lag``, with
+       10 ns for the check's three stages, and from the fifth cycle after
+       selection its first beat waits on that check. ``LagSideFitExact``
+       checks the lane in simulation.
+     - ``lag_hold_release``, ``lag_late_offer``, ``tb_tx_port_net`` (late
+       release case), ``tx_lag`` (side lanes), ``tx_gate``, ``tx_express``,
+       planted faults on the side lanes and the age
    * - RV5
      - critical
      - 64-octet frames into a 25 Gb/s egress wait a whole wheel turn per

@@ -275,13 +275,18 @@ class bj_gate_model;
       bit expected;
       if (!watched[p]) continue;
       expected = hold_expected(p, cycle) | hold_value[p];
-      // While a PORT_CTRL write is in flight the writer checks hold_req_o, so we keep what
-      // was seen
-      if (hold_tracked[p])
+      // While a PORT_CTRL write is in flight the writer checks the software hold, so we check
+      // only that the schedule's hold shows, and keep what was seen
+      if (hold_tracked[p]) begin
         check(hold_req[p] == expected, $sformatf(
               "port %0d hold_req_o is %0d at %0d ns, the schedule gives %0d", p, hold_req[p],
               now_ns(cycle), expected));
-      else expected = hold_req[p];
+      end else begin
+        check(hold_req[p] || !hold_expected(p, cycle), $sformatf(
+              "port %0d hold_req_o is low at %0d ns during a PORT_CTRL write, the schedule holds",
+              p, now_ns(cycle)));
+        expected = hold_req[p];
+      end
       if (hold_at[p].exists(cycle - 1) && hold_at[p][cycle-1] != expected) hold_edges++;
       hold_at[p][cycle] = expected;
       active_at[p][cycle] = active[p];

@@ -128,6 +128,7 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | Mid-frame transmit gaps, 9,216-octet frames started together on all ports | none | 0 | `jumbo_start_all` |
 | MAC receive FIFO peak at line rate | 512 octets at 25 Gb/s, 256 below | 65 octets at 25 Gb/s, 23 at 10 Gb/s | `tput_64`, `tput_65`, `tput_imix`, `wheel_spare` |
 | First beats past their gate's close, length-aware gating behind a MAC at line rate, 1 and 2.5 Gb/s | none | 0 of 495 at 1 Gb/s, 0 of 1,420 at 2.5 Gb/s | `lag_close_1g`, `lag_close_2g5` |
+| First beats kept back past their selection's check and offered past their close (hold, software hold, preemption going inactive, time set) | none | 0 of 32 kept-back frames at 10 Gb/s, 0 of 104 first beats over three routes | `lag_hold_release`, `lag_late_offer` |
 | Preemptable frames started ahead of a staged express frame, preemption inactive | none beyond the frame in flight | 0 in 8 rounds | `inactive_express_first` |
 | Express blocking on the modeled wire | | 35 cycles worst | `preempt_suspend` |
 | Shaped rate, 2 Gb/s idle slope on a 10 Gb/s port, 64,000 cycles | within the idle slope | 400,088 bits against 400,000 (100.022 %) | `cbs` |
@@ -388,6 +389,10 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   Longer bursts are dropped at receive as `RX_DROP_COMMIT_FULL`.
 - At 65-octet frames a transmit side needs 8 cycles a frame against a wire time
   of 8.7 at 25 Gb/s, so one more cycle in that path would break line rate.
+- No simulation test changes the preemption status in the 4 cycles between
+  a selection and its first beat. Planted fault M279 (the age of the
+  selection not restarted) passes `tb_tx_port_net` and is caught by the
+  `tx_gate` proof only.
 - Length-aware gating works on the time to close of 3 cycles before. A
   list swap or a time step that moves a close forward in the last 3 cycles
   before a first beat, or between a selection and a first beat offered at
