@@ -333,8 +333,8 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   not run `make coverage`.
 - Planted faults: 173 rows in `dv/mutants/mutants.tsv`, two waived.
   `make mutants` fails on a survivor, a row that does not build or a time-out.
-  In the last full run, in `.ci/run` (about 60 minutes in all on 8 cores),
-  164 rows were killed,
+  In the last full run, in `.ci/run` on commit e1bc246 (about 61 minutes in
+  all on 8 cores), 170 rows were killed,
   M47 is proved equivalent, and M256 and M265 survived and are waived with
   their reasons in `dv/mutants/waivers.txt`. M256 stops the count-down of a
   far change time's laps, which `tb_gate_dense` does not see. M265 starts a
@@ -348,16 +348,14 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   (M268 to M270), the host stamp (M271), the list length width (M272) and
   a first-beat block that breaks the express bound (M273, caught by the
   bounded base case `dv/formal/bounded/tx_express_fault.sby` in about
-  9 minutes). M274 lets staging move an entry's reads to the other side
+  4 minutes). M274 lets staging move an entry's reads to the other side
   while some are in flight, and `tb_tx_port_net` started 15 cycles later
   catches it with `StageEntryOneSide`. Each was killed when run alone with
-  `dv/mutants/run.sh`, and again in that full run. The late first-beat
-  check came after that run. Its rows are M275 to M277 (side lanes, caught
-  by `tx_lag`) and M278 to M280 (age of the selection, caught by
-  `tx_gate`), and the rows on the lines it rewrote in `bj_tx_lag` and
-  `bj_tx_select` now plant their faults on the new lines. The 24 rows of
-  `dv/mutants/run.sh sel first express` were run on this tree, and 23 were
-  killed and M47 proved equivalent. The rest of the table was not run again.
+  `dv/mutants/run.sh`, and again in that full run. M275 to M277 plant
+  faults in the side lanes of the late first-beat check (caught by
+  `tx_lag`) and M278 to M280 in the age of the selection (caught by
+  `tx_gate`), and the rows on the lines that check rewrote in `bj_tx_lag`
+  and `bj_tx_select` plant their faults on the new lines.
 - Every top-level test, the 88 of `dv/tests/tests.txt` on the full build
   and the 3 of `dv/tests/tests_reduced.txt` on the reduced one, was run at
   seeds 303 and 404, outside the suite's, on the RTL before the staging
