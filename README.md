@@ -391,6 +391,9 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   a selection and its first beat. Planted fault M279 (the age of the
   selection not restarted) passes `tb_tx_port_net` and is caught by the
   `tx_gate` proof only.
+- In the cycles of a `PORT_CTRL` write before its handshake, the testbench
+  checks only the schedule's part of `hold_req_o`, and the software hold is
+  checked from the handshake on.
 - Length-aware gating works on the time to close of 3 cycles before. A
   list swap or a time step that moves a close forward in the last 3 cycles
   before a first beat, or between a selection and a first beat offered at
