@@ -74,15 +74,6 @@ module bj_tx_lag
   localparam int MaxWire = MAX_FRAME_OCTETS + WireOctets;
   localparam logic [CostMulW-1:0] MaxCostMul = CostMulW'(MaxWire * 625);
 
-  function automatic logic [WireW-1:0] max_wire_scaled(input bj_speed_e speed);
-    case (speed)
-      SPEED_1G:  return WireW'(MaxWire * 8);
-      SPEED_2G5: return WireW'(MaxWire * 16);
-      SPEED_10G: return WireW'(MaxWire * 4);
-      default:   return WireW'(MaxWire * 8);
-    endcase
-  endfunction
-
   function automatic logic [LEN_W-1:0] sent_length(input logic [LEN_W-1:0] len,
                                                    input bj_edit_e edit);
     if (len == '0) return LEN_W'(MAX_FRAME_OCTETS);
@@ -154,7 +145,7 @@ module bj_tx_lag
       cost_mul_q      <= '0;
       max_wire_q      <= '0;
     end else begin
-      max_wire_q <= max_wire_scaled(speed_q);
+      max_wire_q <= wire_scaled(LEN_W'(MaxWire), speed_q);
       for (int c = 0; c < NUM_CLASSES; c++) begin
         scaled_wire_q[c] <= wire_scaled(wire_len_q[c], speed_q);
         scaled_margin_q[c] <= margin_scaled(margin_q[c], speed_q);
