@@ -47,6 +47,7 @@ module bj_fv_tx_adapter
   bj_class_t [NUM_SIDES-1:0] prev_class;
   logic exp_pending;
   logic [NUM_SIDES-1:0] flight;
+  logic [NUM_SIDES-1:0] on_wire;
   bj_desc_t [NUM_SIDES-1:0] side_desc;
   logic ct_claimed;
   logic ct_busy;
@@ -77,7 +78,7 @@ module bj_fv_tx_adapter
       .staged_i        (staged),
       .busy_i          (busy),
       .busy_class_i    (busy_class),
-      .flight_i        (flight),
+      .wire_i          (on_wire),
       .open_i          (open),
       .prev_i          (prev),
       .prev_class_i    (prev_class),
@@ -116,6 +117,7 @@ module bj_fv_tx_adapter
       .prev_class_o  (prev_class),
       .exp_pending_o (exp_pending),
       .flight_o      (flight),
+      .wire_o        (on_wire),
       .desc_o        (side_desc),
       .rd_valid_o    (rd_valid),
       .rd_ready_i    (rd_ready_i),

@@ -24,7 +24,7 @@ module bj_fv_tx_select
     input logic      [NUM_CLASSES-1:0] staged_i,
     input logic      [  NUM_SIDES-1:0] busy_i,
     input bj_class_t [  NUM_SIDES-1:0] busy_class_i,
-    input logic      [  NUM_SIDES-1:0] flight_i,
+    input logic      [  NUM_SIDES-1:0] wire_i,
     input logic      [  NUM_SIDES-1:0] open_i,
     input logic      [  NUM_SIDES-1:0] prev_i,
     input bj_class_t [  NUM_SIDES-1:0] prev_class_i
@@ -52,7 +52,7 @@ module bj_fv_tx_select
       .staged_i        (staged_i),
       .busy_i          (busy_i),
       .busy_class_i    (busy_class_i),
-      .flight_i        (flight_i),
+      .wire_i          (wire_i),
       .open_i          (open_i),
       .prev_i          (prev_i),
       .prev_class_i    (prev_class_i),
@@ -95,7 +95,7 @@ module bj_fv_tx_select
           assert (credit_ok_i[start_class[s]] && fresh_i[start_class[s]]);
           assert (32'(preempt_i[start_class[s]]) == s);
           assert (fit_i[start_class[s]] || (s == SIDE_PRE && active_q));
-          assert (active_q || !flight_i[1-s]);
+          assert (active_q || !wire_i[1-s]);
           assert (!(busy_i[1-s] && busy_class_i[1-s] == start_class[s]));
           assert (!(prev_i[1-s] && prev_class_i[1-s] == start_class[s]));
         end

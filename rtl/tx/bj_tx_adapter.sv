@@ -1,7 +1,8 @@
 // Transmit adapter of one port. The staging block pops up to two heads per
 // class and keeps their first cells, and each side has its own reader,
 // fetcher and editor. A side is busy from the cycle its frame is selected
-// until the last beat is taken. A network port's side opens for the next
+// until the last beat is taken, and on the wire from its first beat's offer
+// until that last beat. A network port's side opens for the next
 // selection in the cycle its last beat is taken, and port 8's side as soon as
 // only that last beat is left in the output register. A side keeps the first
 // beat of a frame back while selection blocks it (closed gate, hold). On a
@@ -44,6 +45,7 @@ module bj_tx_adapter
     output bj_class_t      [    NUM_SIDES-1:0] prev_class_o,
     output logic                               exp_pending_o,
     output logic           [    NUM_SIDES-1:0] flight_o,
+    output logic           [    NUM_SIDES-1:0] wire_o,
     output bj_desc_t       [    NUM_SIDES-1:0] desc_o,
     // Cell reads
     output logic           [    NUM_SIDES-1:0] rd_valid_o,
@@ -456,6 +458,7 @@ module bj_tx_adapter
 
   assign busy_o = busy_q;
   assign flight_o = flight_q;
+  assign wire_o = mac_open_q | mac_shown_q;
   assign desc_o = desc_q;
   assign front_desc_o = front_desc;
   assign busy_class_o = class_q;

@@ -8,6 +8,7 @@ module bj_tx_assert_express
 (
     input logic                            clk_i,
     input logic                            rst_ni,
+    input logic                            preempt_active_i,
     input logic                            exp_eligible_i,
     input logic          [  NUM_SIDES-1:0] start_i,
     input bj_class_t     [  NUM_SIDES-1:0] start_class_i,
@@ -45,10 +46,20 @@ module bj_tx_assert_express
 
   assign first_new = tx_valid_i & ~open_frame_q & ~shown_q;
 
+  // Preemption status as selection sees it
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) active_q <= 1'b0;
+    else active_q <= preempt_active_i;
+  end
+
   // Cycles from the first cycle of exp_eligible_i to the first beat. A
   // cut-through frame is left out, because its first beat also waits for
   // the lead of its ingress, and so is a wait in which the gate of the frame's
-  // class closed, because the first beat then waits for it to open again.
+  // class closed, because the first beat then waits for it to open again, or
+  // in which preemption was inactive with a preemptable frame on the wire,
+  // because the first beat then waits for its end.
   logic wait_active_q;
   logic [WaitW-1:0] wait_q;
   logic wait_active;
@@ -63,7 +74,8 @@ module bj_tx_assert_express
   assign cut = start_i[SIDE_EXP] ? front_desc_i[start_class_i[SIDE_EXP]].cut
       : side_desc_i[SIDE_EXP].cut;
   assign exp_class = start_i[SIDE_EXP] ? start_class_i[SIDE_EXP] : busy_class_i[SIDE_EXP];
-  assign shut = (wait_active_q && shut_q) || !port_gate_i.open[exp_class];
+  assign shut = (wait_active_q && shut_q) || !port_gate_i.open[exp_class]
+      || (!active_q && (open_frame_q[SIDE_PRE] || shown_q[SIDE_PRE]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,9 +95,12 @@ module bj_tx_assert_express
   `BJ_ASSERT(PortExpressAfterEligible, first_new[SIDE_EXP] |-> wait_active_q)
   `BJ_ASSERT(PortNoPreFirstUnderHold, first_new[SIDE_PRE] |-> !hold_req_i)
 
-  // Every first beat, either side and cut-through included, on an open gate
+  // Every first beat, either side and cut-through included, on an open gate,
+  // and with preemption inactive alone on the wire
   for (genvar s = 0; s < NUM_SIDES; s++) begin : g_gate
     `BJ_ASSERT(PortFirstOnOpenGate, first_new[s] |-> port_gate_i.open[busy_class_i[s]])
+    `BJ_ASSERT(PortOneTransmitter, first_new[s] && !active_q
+               |-> !open_frame_q[1-s] && !shown_q[1-s] && !first_new[1-s])
   end
 
   // The schedule's hold reaches the check through hold_req_i
@@ -97,6 +112,7 @@ endmodule
 bind bj_tx_port bj_tx_assert_express u_tx_assert_express (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
+    .preempt_active_i(preempt_active_i),
     .exp_eligible_i  (exp_eligible_o),
     .start_i         (start),
     .start_class_i   (start_class),

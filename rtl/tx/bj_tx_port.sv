@@ -53,6 +53,7 @@ module bj_tx_port
   logic [NUM_SIDES-1:0] busy;
   bj_class_t [NUM_SIDES-1:0] busy_class;
   logic [NUM_SIDES-1:0] flight;
+  logic [NUM_SIDES-1:0] on_wire;
   bj_desc_t [NUM_SIDES-1:0] side_desc;
   logic [NUM_SIDES-1:0] open;
   logic [NUM_SIDES-1:0] prev;
@@ -177,7 +178,7 @@ module bj_tx_port
       .staged_i        (select_staged),
       .busy_i          (busy),
       .busy_class_i    (busy_class),
-      .flight_i        (flight),
+      .wire_i          (on_wire),
       .open_i          (open),
       .prev_i          (prev),
       .prev_class_i    (prev_class),
@@ -216,6 +217,7 @@ module bj_tx_port
       .prev_class_o  (prev_class),
       .exp_pending_o (exp_pending),
       .flight_o      (flight),
+      .wire_o        (on_wire),
       .desc_o        (side_desc),
       .rd_valid_o    (rd_valid_o),
       .rd_ready_i    (rd_ready_i),

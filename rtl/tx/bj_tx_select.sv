@@ -2,13 +2,13 @@
 // front entry is staged, mapped to that side, open at its gate and allowed by
 // the shaper and length-aware gating, and only while the adapter shows the side
 // open. The preemptable side also waits out the hold request. While preemption
-// is inactive the two sides take turns as one transmitter, and the preemptable
-// side yields to every ready express class. A selected frame's first beat is
-// checked again at the MAC, where it waits while its gate is closed, while a
-// hold is requested (preemptable side) or while length-aware gating applies
-// and the frame does not fit. Up to the 4 cycles after selection that the
-// check allows for, the selection's fit stands, and after that the side's own
-// check of its frame.
+// is inactive the two sides take turns on the wire as one transmitter, and the
+// preemptable side yields to express frames that can go. A selected frame's
+// first beat is checked again at the MAC, where it waits while its gate is
+// closed, while a hold is requested (preemptable side) or while length-aware
+// gating applies and the frame does not fit. Up to the 4 cycles after
+// selection that the check allows for, the selection's fit stands, and after
+// that the side's own check of its frame.
 
 `include "bj_assert.svh"
 
@@ -33,7 +33,7 @@ module bj_tx_select
     input  logic      [NUM_CLASSES-1:0] staged_i,
     input  logic      [  NUM_SIDES-1:0] busy_i,
     input  bj_class_t [  NUM_SIDES-1:0] busy_class_i,
-    input  logic      [  NUM_SIDES-1:0] flight_i,
+    input  logic      [  NUM_SIDES-1:0] wire_i,
     input  logic      [  NUM_SIDES-1:0] open_i,
     input  logic      [  NUM_SIDES-1:0] prev_i,
     input  bj_class_t [  NUM_SIDES-1:0] prev_class_i,
@@ -47,7 +47,12 @@ module bj_tx_select
   logic active_q;
   logic hold_req;
   logic [NUM_SIDES-1:0][NUM_CLASSES-1:0] ready;
+  logic [NUM_SIDES-1:0][NUM_CLASSES-1:0] clear;
   logic [NUM_SIDES-1:0][NUM_CLASSES-1:0] eligible;
+  logic [NUM_SIDES-1:0] stop;
+  logic exp_wants;
+  logic exp_going;
+  logic exp_first;
   logic [NUM_SIDES-1:0] side_open;
   logic [NUM_SIDES-1:0] lag_off;
   logic [NUM_SIDES-1:0] fit_q;
@@ -74,26 +79,34 @@ module bj_tx_select
   assign lag_off[SIDE_EXP] = 1'b0;
   assign lag_off[SIDE_PRE] = active_q;
 
-  // Readiness in every respect the other side can't change, then eligibility
+  // Readiness in every respect the other side can't change, clear of the
+  // other side's classes, then eligibility
   always_comb begin
     for (int s = 0; s < NUM_SIDES; s++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         ready[s][c] = init_done_i && staged_i[c] && gate_open_i[c] && fresh_i[c]
             && credit_ok_i[c] && (fit_i[c] || lag_off[s]) && (32'(preempt_i[c]) == s);
-        eligible[s][c] = ready[s][c] && open_i[s]
-            && (active_q || !flight_i[1-s])
+        clear[s][c] = ready[s][c]
             && !(busy_i[1-s] && busy_class_i[1-s] == CLASS_W'(c))
             && !(prev_i[1-s] && prev_class_i[1-s] == CLASS_W'(c));
+        eligible[s][c] = clear[s][c] && open_i[s] && (active_q || !wire_i[1-s]);
       end
     end
   end
 
-  // While the port is one transmitter the preemptable side yields to any
-  // ready express class, including one that waits only for the preemptable
-  // frame in flight. Otherwise a preemptable side that selects on its own last
-  // beat stays in flight and keeps the express side out for its whole backlog.
+  // While the port is one transmitter, express goes first when it can go: an
+  // idle express side with a frame to select, or an express frame selected
+  // whose first beat nothing blocks. An express frame that is kept back lets
+  // the preemptable side use the wire. The idle side's test leaves out the
+  // preemptable frame on the wire, so that the preemptable side does not
+  // select again on its own last beat and keep the express frame out for its
+  // whole backlog.
+  assign exp_wants = !busy_i[SIDE_EXP] && |clear[SIDE_EXP];
+  assign exp_going = busy_i[SIDE_EXP] && !wire_i[SIDE_EXP] && !stop[SIDE_EXP];
+  assign exp_first = exp_wants || exp_going;
+
   assign side_open[SIDE_EXP] = open_i[SIDE_EXP];
-  assign side_open[SIDE_PRE] = open_i[SIDE_PRE] && !hold_req && (active_q || !(|ready[SIDE_EXP]));
+  assign side_open[SIDE_PRE] = open_i[SIDE_PRE] && !hold_req && (active_q || !exp_first);
 
   // Strict priority, class 7 first
   always_comb begin
@@ -138,9 +151,15 @@ module bj_tx_select
     assign fits[s] = late[s] ? side_fit_i[s] : fit_q[s];
   end
 
-  assign first_block_o[SIDE_EXP] = !gate_open_i[busy_class_i[SIDE_EXP]] || !fits[SIDE_EXP];
-  assign first_block_o[SIDE_PRE] = hold_req || !gate_open_i[busy_class_i[SIDE_PRE]]
+  assign stop[SIDE_EXP] = !gate_open_i[busy_class_i[SIDE_EXP]] || !fits[SIDE_EXP];
+  assign stop[SIDE_PRE] = hold_req || !gate_open_i[busy_class_i[SIDE_PRE]]
       || !(fits[SIDE_PRE] || active_q);
+
+  // One transmitter: a first beat waits while the other side is on the wire,
+  // and a preemptable one also while express goes first
+  assign first_block_o[SIDE_EXP] = stop[SIDE_EXP] || (!active_q && wire_i[SIDE_PRE]);
+  assign first_block_o[SIDE_PRE] = stop[SIDE_PRE]
+      || (!active_q && (wire_i[SIDE_EXP] || exp_first));
 
   `BJ_ASSERT(SelAgeSaturates, age_q[SIDE_EXP] <= 3'd5 && age_q[SIDE_PRE] <= 3'd5)
   `BJ_ASSERT(SelNoPreStartUnderHold, start_o[SIDE_PRE] |-> !hold_req)
@@ -152,9 +171,12 @@ module bj_tx_select
     `BJ_ASSERT(SelStartGateOpen, start_o[s] |-> gate_open_i[start_class_o[s]])
     `BJ_ASSERT(SelStartCredit, start_o[s] |-> credit_ok_i[start_class_o[s]])
     `BJ_ASSERT(SelStartFits, start_o[s] && !lag_off[s] |-> fit_i[start_class_o[s]])
-    `BJ_ASSERT(SelAloneWhenInactive, start_o[s] && !active_q |-> !flight_i[1-s])
+    `BJ_ASSERT(SelAloneWhenInactive, start_o[s] && !active_q |-> !wire_i[1-s])
+    `BJ_ASSERT(SelFirstAloneWhenInactive, !active_q && wire_i[1-s] |-> first_block_o[s])
   end
-  `BJ_ASSERT(SelPreYieldsWhenInactive, start_o[SIDE_PRE] && !active_q |-> ready[SIDE_EXP] == '0)
+  `BJ_ASSERT(SelPreYieldsWhenInactive, start_o[SIDE_PRE] && !active_q |-> !exp_first)
+  `BJ_ASSERT(SelPreFirstYields, !active_q && (start_o[SIDE_EXP] || exp_going)
+                                |-> first_block_o[SIDE_PRE])
   `BJ_ASSERT(
       SelStartsDiffer,
       !(start_o[SIDE_EXP] && start_o[SIDE_PRE] && start_class_o[SIDE_EXP] == start_class_o[SIDE_PRE]))
