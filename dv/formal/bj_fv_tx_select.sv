@@ -4,7 +4,10 @@
 // side never starts while hold is requested, and with preemption inactive
 // the two sides never start together. The side mapping and the preemption
 // status change freely, and a class never starts on one side while its frame
-// is still on the other.
+// is still on the other. With preemption inactive the port is one
+// transmitter: no first beat goes while the other side is on the wire, the
+// preemptable side yields to express frames that can go, and a side that
+// the other side does not hold up selects and sends as its own checks allow.
 
 module bj_fv_tx_select
   import bj_pkg::*;
@@ -34,6 +37,7 @@ module bj_fv_tx_select
   logic [NUM_SIDES-1:0] start;
   bj_class_t [NUM_SIDES-1:0] start_class;
   logic exp_eligible;
+  logic [NUM_SIDES-1:0] first_block;
 
   bj_tx_select u_dut (
       .clk_i           (clk_i),
@@ -58,7 +62,8 @@ module bj_fv_tx_select
       .prev_class_i    (prev_class_i),
       .start_o         (start),
       .start_class_o   (start_class),
-      .exp_eligible_o  (exp_eligible)
+      .exp_eligible_o  (exp_eligible),
+      .first_block_o   (first_block)
   );
 
   // Reset in the first cycle only
@@ -80,6 +85,82 @@ module bj_fv_tx_select
 
   always_comb assume (rst_ni == started_q);
 
+  // A busy side is open for the next selection only on its last beat, so its
+  // frame is then on the wire. The tx_gate job proves this for the adapter of
+  // a network port. Without it an express side open on a frame kept back from
+  // its first beat would start again alongside the preemptable side.
+  always_comb begin
+    for (int s = 0; s < NUM_SIDES; s++) assume (!(busy_i[s] && open_i[s]) || wire_i[s]);
+  end
+
+  // Selection's fit of each side's frame, and from the fifth cycle after
+  // selection the side's own check
+  logic [NUM_SIDES-1:0] fit_q;
+  logic [NUM_SIDES-1:0][2:0] age_q;
+  logic [NUM_SIDES-1:0] fits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fit_q <= '0;
+      age_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (start[s]) begin
+          fit_q[s] <= fit_i[start_class[s]];
+          age_q[s] <= 3'd1;
+        end else if (age_q[s] < 3'd5) begin
+          age_q[s] <= age_q[s] + 3'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SIDES; s++) begin : g_fits
+    assign fits[s] = age_q[s] >= 3'd5 ? side_fit_i[s] : fit_q[s];
+  end
+
+  // First beat checks of each side on its own: gate, fit and, on the
+  // preemptable side, hold
+  logic hold;
+  logic stop_exp;
+  logic stop_pre;
+
+  assign hold = sw_hold_q || sched_hold_i;
+  assign stop_exp = !gate_open_i[busy_class_i[SIDE_EXP]] || !fits[SIDE_EXP];
+  assign stop_pre = hold || !gate_open_i[busy_class_i[SIDE_PRE]]
+      || !(fits[SIDE_PRE] || active_q);
+
+  // Classes a side could start if the other side were not on the wire, and
+  // the highest of them
+  logic [NUM_SIDES-1:0][NUM_CLASSES-1:0] can_start;
+  logic [NUM_SIDES-1:0] any_start;
+  bj_class_t [NUM_SIDES-1:0] top_class;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      top_class[s] = '0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        can_start[s][c] = init_done_i && staged_i[c] && gate_open_i[c] && fresh_i[c]
+            && credit_ok_i[c] && (fit_i[c] || (s == SIDE_PRE && active_q))
+            && 32'(preempt_i[c]) == s
+            && !(busy_i[1-s] && busy_class_i[1-s] == CLASS_W'(c))
+            && !(prev_i[1-s] && prev_class_i[1-s] == CLASS_W'(c));
+        if (can_start[s][c]) top_class[s] = CLASS_W'(c);
+      end
+      any_start[s] = |can_start[s];
+    end
+  end
+
+  // Express can go: an idle side with a class to start, or a selected frame
+  // off the wire that its own checks let go
+  logic exp_idle_wants;
+  logic exp_sel_goes;
+  logic exp_held_up;
+
+  assign exp_idle_wants = !busy_i[SIDE_EXP] && any_start[SIDE_EXP];
+  assign exp_sel_goes = busy_i[SIDE_EXP] && !wire_i[SIDE_EXP] && !stop_exp;
+  assign exp_held_up = busy_i[SIDE_EXP] ? stop_exp : !any_start[SIDE_EXP];
+
   always_comb begin
     if (rst_ni) begin
       assert (hold_req == (sw_hold_q || sched_hold_i));
@@ -99,6 +180,35 @@ module bj_fv_tx_select
           assert (!(busy_i[1-s] && busy_class_i[1-s] == start_class[s]));
           assert (!(prev_i[1-s] && prev_class_i[1-s] == start_class[s]));
         end
+      end
+
+      // One transmitter while preemption is inactive
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (!active_q && wire_i[1-s]) assert (first_block[s]);
+      end
+      if (!active_q && (start[SIDE_EXP] || exp_sel_goes)) assert (first_block[SIDE_PRE]);
+      if (!active_q && start[SIDE_PRE]) assert (!exp_idle_wants && !exp_sel_goes);
+
+      // Each side's own checks always block its first beat
+      if (stop_exp) assert (first_block[SIDE_EXP]);
+      if (stop_pre) assert (first_block[SIDE_PRE]);
+
+      // Express starts its highest class, and its first beat waits only for
+      // its own checks and a preemptable frame on the wire, whatever the
+      // preemptable side's selected frame is doing
+      if (open_i[SIDE_EXP] && any_start[SIDE_EXP] && (active_q || !wire_i[SIDE_PRE])) begin
+        assert (start[SIDE_EXP] && start_class[SIDE_EXP] == top_class[SIDE_EXP]);
+      end
+      assert (first_block[SIDE_EXP] == (stop_exp || (!active_q && wire_i[SIDE_PRE])));
+
+      // The preemptable side starts its highest class, and then sends its
+      // first beat as its own checks allow, when express is held up and off
+      // the wire or preemption is active
+      if (active_q || (!wire_i[SIDE_EXP] && exp_held_up)) begin
+        if (open_i[SIDE_PRE] && !hold && any_start[SIDE_PRE]) begin
+          assert (start[SIDE_PRE] && start_class[SIDE_PRE] == top_class[SIDE_PRE]);
+        end
+        assert (first_block[SIDE_PRE] == stop_pre);
       end
     end
   end
