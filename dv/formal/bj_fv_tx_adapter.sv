@@ -222,6 +222,28 @@ module bj_fv_tx_adapter
       if (first_new[SIDE_PRE] && !active_q) assert (fits[SIDE_PRE]);
     end
   end
+
+  // With preemption inactive the port is one transmitter: no first beat
+  // while the other side has a frame open or a beat shown. That the two
+  // sides never offer first beats in one cycle is proved in the express
+  // section, because it needs the express side's pipeline invariants.
+  always_comb begin
+    if (rst_ni && !active_q) begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (first_new[s]) assert (!open_frame_q[1-s] && !shown_q[1-s]);
+      end
+    end
+  end
+
+  // A busy side opens for selection only with its frame on the wire, which
+  // the selection harness assumes
+  always_comb begin
+    if (rst_ni) begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (busy[s] && open[s]) assert (on_wire[s]);
+      end
+    end
+  end
 `endif
 
 `ifdef BJ_FV_EXPRESS
@@ -321,9 +343,10 @@ module bj_fv_tx_adapter
   end
 
   // Wait count as bj_tx_assert_express counts it, from the port's
-  // exp_eligible_o. A wait in which the gate of the frame's class closes is
-  // left out, as in the checker, because the first beat then waits for the
-  // gate to open again.
+  // exp_eligible_o. As in the checker, a wait is left out if the gate of the
+  // frame's class closes, because the first beat then waits for the gate to
+  // open again, or if preemption is inactive while a preemptable frame is on
+  // the wire, because the first beat then waits for that frame to end.
   logic wait_active_q;
   logic [WaitW-1:0] wait_q;
   logic shut_q;
@@ -335,7 +358,8 @@ module bj_fv_tx_adapter
   assign wait_active = wait_active_q || exp_eligible || exp_pending;
   assign wait_cycles = wait_active_q ? wait_q : '0;
   assign exp_class = start[SIDE_EXP] ? start_class[SIDE_EXP] : busy_class[SIDE_EXP];
-  assign shut = (wait_active_q && shut_q) || !gate_open_i[exp_class];
+  assign shut = (wait_active_q && shut_q) || !gate_open_i[exp_class]
+      || (!active_q && (open_frame_q[SIDE_PRE] || shown_q[SIDE_PRE]));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -353,6 +377,19 @@ module bj_fv_tx_adapter
     if (rst_ni) begin
       assert (!(wait_active && !first_new[SIDE_EXP] && !shut) || wait_cycles < WaitW'(Bound));
       assert (!first_new[SIDE_EXP] || wait_active_q);
+    end
+  end
+
+  // One transmitter while preemption is inactive, as in the gate section,
+  // and never two first beats in one cycle
+  always_comb begin
+    if (rst_ni && !active_q) begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (first_new[s]) begin
+          assert (!open_frame_q[1-s] && !shown_q[1-s]);
+          assert (!first_new[1-s]);
+        end
+      end
     end
   end
 
