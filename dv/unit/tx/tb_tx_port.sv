@@ -11,6 +11,11 @@ module tb_tx_port
 
   localparam int WatchdogCycles = 3_000_000;
   localparam int MaxExpressDelay = 8;
+  // Staging to first beat on an idle wire, and a cleared block to the first
+  // beat waiting behind it, which takes the side's three-stage length lane
+  localparam int TurnDelay = 8;
+  // Cycles a first beat is kept back in the turn cases
+  localparam int TurnBlockCycles = 400;
   localparam int FirstBeatDelay = 4;
   localparam int RandomFrames = 1500;
   localparam int GearboxFrames = 400;
@@ -121,6 +126,38 @@ module tb_tx_port
 
   bit sched_hold_random = 1'b0;
   bit one_tx_check = 1'b0;
+
+  // One transmitter while the registered preemption status is low, followed
+  // from the handshakes: a frame is open from its first beat's handshake to
+  // its last, and a beat not taken stays shown
+  typedef enum int {
+    TurnNone,
+    TurnSchedHold,
+    TurnSoftHold,
+    TurnGate,
+    TurnInactive
+  } turn_block_e;
+  bit turn_active_q = 1'b1;
+  logic [NUM_SIDES-1:0] turn_open = '0;
+  logic [NUM_SIDES-1:0] turn_shown = '0;
+  int turn_checks = 0;
+  // Deferred failures, for a run that lists every failing case
+  bit turn_keep_going = 1'b0;
+  int turn_errors = 0;
+  // Record of one turn case: per side the class watched, and the cycles of
+  // its staging, selection, first beat and last beat
+  int turn_class[NUM_SIDES];
+  int turn_staged[NUM_SIDES];
+  int turn_select[NUM_SIDES];
+  int turn_first[NUM_SIDES];
+  int turn_last[NUM_SIDES];
+  // Block applied in the cycle after the armed side's selection
+  int turn_arm_side = -1;
+  turn_block_e turn_block = TurnNone;
+  // First cycle with no hold and the watched preemptable class's gate open
+  // with no close ahead
+  bit turn_watch_clear = 1'b0;
+  int turn_clear = -1;
   int ts_req_pct = 0;
   int bcast_pct = 10;
   int yellow_pct = 0;
@@ -174,6 +211,7 @@ module tb_tx_port
   int gb_frames = 0;
   int worst_delay = 0;
   int delays = 0;
+  int delays_excused = 0;
   int delay_hist[MaxExpressDelay+1];
   int pre_beats_in_hold = 0;
   int edits_done[4];
@@ -184,6 +222,8 @@ module tb_tx_port
   int select_cycle[NUM_SIDES][$];
   bit select_joint[NUM_SIDES][$];
   int select_checks = 0;
+  int first_select[NUM_SIDES];
+  int kept_turns = 0;
   int joint_starts = 0;
   // Cycles since the side's selection in which its sink or a hold kept a beat back
   int select_stalls[NUM_SIDES];
@@ -191,6 +231,10 @@ module tb_tx_port
   // Monitor state
   logic elig_prev = 1'b0;
   bit delay_wait = 1'b0;
+  // An express wait with its gate closed, or with preemption inactive and a
+  // preemptable frame on the wire, is not held to the delay bound
+  logic [NUM_CLASSES-1:0] delay_shut = '0;
+  bit delay_behind = 1'b0;
   int delay_start = 0;
   logic hold_prev = 1'b0;
   logic [NUM_SIDES-1:0] wait_prev = '0;
@@ -706,7 +750,8 @@ module tb_tx_port
         if (tx_frame[s]) begin
           automatic int d;
           if (select_cycle[s].size() == 0) $fatal(1, "side %0d first beat without a selection", s);
-          d = cycle - select_cycle[s].pop_front();
+          first_select[s] = select_cycle[s].pop_front();
+          d = cycle - first_select[s];
           if (select_joint[s].pop_front() && select_stalls[s] == 0) begin
             if (d != FirstBeatDelay)
               $fatal(1, "side %0d first beat %0d cycles after a joint selection, want %0d", s, d,
@@ -753,9 +798,13 @@ module tb_tx_port
           end
           if (one_tx_check && !preempt_active) begin
             if (started[1-s]) $fatal(1, "side %0d started beside the other side's frame", s);
-            if (cycle - last_end[1-s] < 5)
+            // A frame selected after the other side's last beat follows its
+            // selection by 4 cycles, while one kept back from before that
+            // frame may go in the next cycle
+            if (first_select[s] >= last_end[1-s] && cycle - last_end[1-s] < 5)
               $fatal(1, "side %0d started %0d cycles after the other side's frame ended", s,
                      cycle - last_end[1-s]);
+            if (cycle - last_end[1-s] < 5) kept_turns++;
             checks++;
           end
           side_q[s].push_back(f.id);
@@ -777,22 +826,84 @@ module tb_tx_port
         end
       end
 
+      // One transmitter: no first beat beside the other side's open or
+      // shown frame, or beside the other side's first beat
+      begin
+        automatic logic [NUM_SIDES-1:0] first_new;
+        for (int s = 0; s < NUM_SIDES; s++)
+          first_new[s] = tx_valid[s] && !turn_open[s] && !turn_shown[s];
+        for (int s = 0; s < NUM_SIDES; s++) begin
+          if (first_new[s] && !turn_active_q) begin
+            if (turn_open[1-s] || turn_shown[1-s] || first_new[1-s])
+              turn_fail($sformatf("cycle %0d: side %0d first beat with preemption inactive beside side %0d's %s",
+                                  cycle, s, 1 - s, first_new[1-s] ? "first beat"
+                                  : turn_open[1-s] ? "open frame" : "shown beat"));
+            turn_checks++;
+          end
+        end
+
+        // Turn case record
+        for (int s = 0; s < NUM_SIDES; s++) begin
+          if (turn_class[s] >= 0 && turn_staged[s] < 0 && dut.staged[turn_class[s]])
+            turn_staged[s] = cycle;
+          if (dut.start[s] && turn_select[s] < 0) turn_select[s] = cycle;
+          if (first_new[s] && turn_first[s] < 0) turn_first[s] = cycle;
+          if (tx_valid[s] && tx_ready[s] && tx_beat[s].last && turn_first[s] >= 0
+              && turn_last[s] < 0)
+            turn_last[s] = cycle;
+        end
+        if (turn_arm_side >= 0 && dut.start[turn_arm_side]) begin
+          automatic int c = int'(dut.start_class[turn_arm_side]);
+          case (turn_block)
+            TurnSchedHold: gate.hold <= 1'b1;
+            TurnSoftHold: hold <= 1'b1;
+            TurnGate: begin
+              gate.open[c] <= 1'b0;
+              gate.ttc[c] <= '0;
+            end
+            TurnInactive: preempt_active <= 1'b0;
+            default: ;
+          endcase
+          turn_arm_side = -1;
+        end
+        if (turn_watch_clear && turn_clear < 0 && !hold_req && gate.open[turn_class[SIDE_PRE]]
+            && gate.ttc[turn_class[SIDE_PRE]] == TTC_NEVER)
+          turn_clear = cycle;
+
+        if (delay_wait) begin
+          delay_shut |= ~gate.open;
+          if (!turn_active_q && (turn_open[SIDE_PRE] || turn_shown[SIDE_PRE])) delay_behind = 1'b1;
+        end
+      end
+
       // Express delay
       if (exp_eligible && !elig_prev) begin
         delay_wait  = 1'b1;
         delay_start = cycle;
+        delay_shut = ~gate.open;
+        delay_behind = !turn_active_q && (turn_open[SIDE_PRE] || turn_shown[SIDE_PRE]);
       end
       if (tx_frame[SIDE_EXP]) begin
         automatic int d = cycle - delay_start;
+        automatic bit excused = delay_shut[frames[side_q[SIDE_EXP][$]].cls] || delay_behind;
         if (!delay_wait) $fatal(1, "express frame started without eligibility");
-        if (d > MaxExpressDelay) $fatal(1, "express delay %0d cycles", d);
-        if (d > worst_delay) worst_delay = d;
-        delay_hist[d]++;
-        delays++;
+        if (d > MaxExpressDelay && !excused) $fatal(1, "express delay %0d cycles", d);
+        if (d <= MaxExpressDelay) begin
+          if (d > worst_delay) worst_delay = d;
+          delay_hist[d]++;
+          delays++;
+          checks++;
+        end else begin
+          delays_excused++;
+        end
         delay_wait = 1'b0;
-        checks++;
       end
       elig_prev = exp_eligible;
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        turn_shown[s] = tx_valid[s] && !tx_ready[s];
+        if (tx_valid[s] && tx_ready[s]) turn_open[s] = !tx_beat[s].last;
+      end
+      turn_active_q = preempt_active;
 
       // Transmit beats
       for (int s = 0; s < NUM_SIDES; s++) begin
@@ -1153,6 +1264,9 @@ module tb_tx_port
     wait_cycles(5);
     rst_n <= 1'b1;
 
+    turn_keep_going = $test$plusargs("turn_keep_going");
+    turn_reset();
+
     // A later start moves every random exchange below by that many cycles
     if ($value$plusargs("start_delay=%d", start_delay)) wait_cycles(start_delay);
 
@@ -1185,6 +1299,12 @@ module tb_tx_port
     if (burst_reads == 0) $fatal(1, "no read was granted at the visit after its last");
     $display("%s: %0d reads at the visit after the last", TbName, burst_reads);
     if (DutPort == MGMT_PORT && select_checks == 0) $fatal(1, "no joint selection was timed");
+    if (turn_checks == 0) $fatal(1, "no first beat checked with preemption inactive");
+    $display("%s: %0d first beats checked with preemption inactive, %0d express waits left out of the delay bound",
+             TbName, turn_checks, delays_excused);
+    $display("%s: %0d kept-back frames went within 5 cycles of the other side's last beat", TbName,
+             kept_turns);
+    checks += turn_checks;
     $display("%s: %0d first beats timed after %0d joint selections", TbName, select_checks,
              joint_starts);
     if (start_delay != 0) $display("PASS %s_delay%0d: %0d checks", TbName, start_delay, checks);
@@ -1763,6 +1883,197 @@ module tb_tx_port
              cls, speed, count, window_worst_slack);
   endtask
 
+  function automatic void turn_fail(string msg);
+    if (!turn_keep_going) $fatal(1, "%s", msg);
+    $display("%s: FAIL %s", TbName, msg);
+    turn_errors++;
+  endfunction
+
+  task automatic turn_reset();
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      turn_class[s] = -1;
+      turn_staged[s] = -1;
+      turn_select[s] = -1;
+      turn_first[s] = -1;
+      turn_last[s] = -1;
+    end
+    turn_arm_side = -1;
+    turn_block = TurnNone;
+    turn_watch_clear = 1'b0;
+    turn_clear = -1;
+  endtask
+
+  task automatic turn_wait_select(int s);
+    int deadline = cycle + TurnBlockCycles;
+    while (turn_select[s] < 0 && cycle < deadline) @(posedge clk);
+    if (turn_select[s] < 0) $fatal(1, "turn case: side %0d never selected its frame", s);
+  endtask
+
+  // Preemption inactive. A preemptable frame of class 5 is selected and kept
+  // back from its first beat by the schedule's hold, the software hold, its
+  // closed gate, or a close 20 ns ahead that it never fits. An express frame
+  // of class 2 queued meanwhile must go out on the idle wire within 8 cycles
+  // of its staging, and the preemptable frame once its block clears and the
+  // express frame's last beat is taken.
+  task automatic turn_pre_kept(turn_block_e block, bit by_fit);
+    string name = by_fit ? "fit" : block == TurnSchedHold ? "schedule hold"
+        : block == TurnSoftHold ? "software hold" : "gate";
+    int clear_at;
+    turn_reset();
+    turn_class[SIDE_PRE] = 5;
+    turn_block = block;
+    turn_arm_side = SIDE_PRE;
+    enqueue(5, 0, 600, EDIT_KEEP);
+    turn_wait_select(SIDE_PRE);
+    if (by_fit) begin
+      wait_cycles(10);
+      gate.open[5] <= 1'b1;
+      gate.ttc[5] <= TTC_W'(20);
+    end
+    wait_cycles(20);
+    turn_class[SIDE_EXP] = 2;
+    enqueue(2, 0, 200, EDIT_KEEP);
+    wait_cycles(TurnBlockCycles);
+
+    if (turn_first[SIDE_PRE] >= 0)
+      turn_fail($sformatf("turn %s: preemptable first beat in cycle %0d under its block", name,
+                          turn_first[SIDE_PRE]));
+    if (turn_first[SIDE_EXP] < 0 || turn_staged[SIDE_EXP] < 0)
+      turn_fail($sformatf("turn %s: express frame staged in cycle %0d not out after %0d cycles",
+                          name, turn_staged[SIDE_EXP], TurnBlockCycles));
+    else if (turn_first[SIDE_EXP] - turn_staged[SIDE_EXP] > MaxExpressDelay)
+      turn_fail($sformatf("turn %s: express first beat %0d cycles after staging, want at most %0d",
+                          name, turn_first[SIDE_EXP] - turn_staged[SIDE_EXP], MaxExpressDelay));
+    if (turn_first[SIDE_EXP] >= 0 && turn_last[SIDE_EXP] < 0)
+      turn_fail($sformatf("turn %s: express last beat not taken", name));
+    checks += 3;
+
+    turn_watch_clear = 1'b1;
+    gate_default();
+    hold <= 1'b0;
+    wait_idle();
+    if (turn_first[SIDE_PRE] < 0 || turn_clear < 0 || turn_first[SIDE_EXP] < 0)
+      $fatal(1, "turn %s: frames lost", name);
+    clear_at = turn_clear > turn_last[SIDE_EXP] ? turn_clear : turn_last[SIDE_EXP];
+    if (turn_first[SIDE_PRE] <= turn_last[SIDE_EXP])
+      turn_fail($sformatf("turn %s: preemptable first beat in cycle %0d, express last beat in cycle %0d",
+                          name, turn_first[SIDE_PRE], turn_last[SIDE_EXP]));
+    else if (turn_first[SIDE_PRE] > clear_at + TurnDelay)
+      turn_fail($sformatf("turn %s: preemptable first beat %0d cycles after its block cleared",
+                          name, turn_first[SIDE_PRE] - clear_at));
+    checks += 2;
+    $display("%s: turn %s: express out %0d cycles after staging, preemptable %0d after its release",
+             TbName, name, turn_first[SIDE_EXP] - turn_staged[SIDE_EXP],
+             turn_first[SIDE_PRE] - clear_at);
+  endtask
+
+  // Preemption inactive. An express frame of class 2 is selected and kept
+  // back by its gate closing, or by a close 20 ns ahead that it never fits.
+  // A 1,500-octet preemptable frame of class 5 queued meanwhile must go out
+  // on the idle wire within 8 cycles of its staging. The express gate then
+  // clears while that frame is on the wire, and the express first beat must
+  // wait for its last beat.
+  task automatic turn_exp_kept(bit by_fit);
+    string name = by_fit ? "express fit" : "express gate";
+    int deadline;
+    turn_reset();
+    turn_class[SIDE_EXP] = 2;
+    turn_block = TurnGate;
+    turn_arm_side = SIDE_EXP;
+    enqueue(2, 0, 200, EDIT_KEEP);
+    turn_wait_select(SIDE_EXP);
+    if (by_fit) begin
+      wait_cycles(10);
+      gate.open[2] <= 1'b1;
+      gate.ttc[2] <= TTC_W'(20);
+    end
+    wait_cycles(20);
+    turn_class[SIDE_PRE] = 5;
+    enqueue(5, 0, 1500, EDIT_KEEP);
+    deadline = cycle + TurnBlockCycles;
+    while (turn_first[SIDE_PRE] < 0 && cycle < deadline) @(posedge clk);
+
+    if (turn_first[SIDE_EXP] >= 0)
+      turn_fail($sformatf("turn %s: express first beat in cycle %0d under its block", name,
+                          turn_first[SIDE_EXP]));
+    if (turn_first[SIDE_PRE] < 0 || turn_staged[SIDE_PRE] < 0)
+      turn_fail($sformatf("turn %s: preemptable frame staged in cycle %0d not out after %0d cycles",
+                          name, turn_staged[SIDE_PRE], TurnBlockCycles));
+    else if (turn_first[SIDE_PRE] - turn_staged[SIDE_PRE] > TurnDelay)
+      turn_fail($sformatf("turn %s: preemptable first beat %0d cycles after staging, want at most %0d",
+                          name, turn_first[SIDE_PRE] - turn_staged[SIDE_PRE], TurnDelay));
+    checks += 2;
+
+    // Clear the express block while the preemptable frame is on the wire
+    wait_cycles(10);
+    if (turn_last[SIDE_PRE] >= 0)
+      $fatal(1, "turn %s: preemptable frame ended before the express block cleared", name);
+    gate_default();
+    wait_idle();
+    if (turn_first[SIDE_PRE] < 0 || turn_first[SIDE_EXP] < 0)
+      $fatal(1, "turn %s: frames lost", name);
+    if (turn_first[SIDE_EXP] <= turn_last[SIDE_PRE])
+      turn_fail($sformatf("turn %s: express first beat in cycle %0d, preemptable last beat in cycle %0d",
+                          name, turn_first[SIDE_EXP], turn_last[SIDE_PRE]));
+    else if (turn_first[SIDE_EXP] > turn_last[SIDE_PRE] + TurnDelay)
+      turn_fail($sformatf("turn %s: express first beat %0d cycles after the preemptable last beat",
+                          name, turn_first[SIDE_EXP] - turn_last[SIDE_PRE]));
+    checks += 2;
+    $display("%s: turn %s: preemptable out %0d cycles after staging, express %0d after its last beat",
+             TbName, name, turn_first[SIDE_PRE] - turn_staged[SIDE_PRE],
+             turn_first[SIDE_EXP] - turn_last[SIDE_PRE]);
+  endtask
+
+  // Preemption active with a 1,500-octet preemptable frame on the wire. An
+  // express frame is selected, and preemption goes inactive in the next
+  // cycle, before its first beat. That first beat must wait for the
+  // preemptable frame's last beat.
+  task automatic turn_inactive_mid_frame();
+    int deadline;
+    preempt_active <= 1'b1;
+    wait_cycles(4);
+    turn_reset();
+    enqueue(5, 0, 1500, EDIT_KEEP);
+    deadline = cycle + TurnBlockCycles;
+    while (turn_first[SIDE_PRE] < 0 && cycle < deadline) @(posedge clk);
+    if (turn_first[SIDE_PRE] < 0) $fatal(1, "turn mid-frame: preemptable frame never started");
+    turn_block = TurnInactive;
+    turn_arm_side = SIDE_EXP;
+    enqueue(2, 0, 200, EDIT_KEEP);
+    wait_idle();
+    if (turn_select[SIDE_EXP] < 0 || turn_first[SIDE_EXP] < 0 || turn_last[SIDE_PRE] < 0)
+      $fatal(1, "turn mid-frame: frames lost");
+    if (turn_select[SIDE_EXP] + 4 > turn_last[SIDE_PRE])
+      $fatal(1, "turn mid-frame: express selected in cycle %0d, too late beside the last beat in %0d",
+             turn_select[SIDE_EXP], turn_last[SIDE_PRE]);
+    if (turn_first[SIDE_EXP] <= turn_last[SIDE_PRE])
+      turn_fail($sformatf("turn mid-frame: express first beat in cycle %0d, preemptable last beat in cycle %0d",
+                          turn_first[SIDE_EXP], turn_last[SIDE_PRE]));
+    else if (turn_first[SIDE_EXP] > turn_last[SIDE_PRE] + TurnDelay)
+      turn_fail($sformatf("turn mid-frame: express first beat %0d cycles after the preemptable last beat",
+                          turn_first[SIDE_EXP] - turn_last[SIDE_PRE]));
+    checks += 2;
+    $display("%s: turn mid-frame: express selected %0d cycles before the preemptable last beat, out %0d after it",
+             TbName, turn_last[SIDE_PRE] - turn_select[SIDE_EXP],
+             turn_first[SIDE_EXP] - turn_last[SIDE_PRE]);
+  endtask
+
+  // The two sides as one transmitter, each kept back in turn
+  task automatic turn_tests();
+    sink_ready_pct = 100;
+    cfg.preempt <= 8'hF0;
+    preempt_active <= 1'b0;
+    wait_cycles(4);
+    turn_pre_kept(TurnSchedHold, 1'b0);
+    turn_pre_kept(TurnSoftHold, 1'b0);
+    turn_pre_kept(TurnGate, 1'b0);
+    turn_pre_kept(TurnGate, 1'b1);
+    turn_exp_kept(1'b0);
+    turn_exp_kept(1'b1);
+    turn_inactive_mid_frame();
+    sink_ready_pct = 75;
+  endtask
+
   // Preemption inactive at 10 Gb/s: an express frame that arrives behind a
   // backlog of long preemptable frames goes next, after the frame in flight
   task automatic inactive_backlog_case();
@@ -1856,11 +2167,13 @@ module tb_tx_port
     wait_cycles(4);
     foreach (window_speeds[i]) window_case(5, window_speeds[i], 80);
     inactive_backlog_case();
+    turn_tests();
     preempt_active <= 1'b1;
     wait_cycles(4);
 
     read_bounds();
 
+    if (turn_errors != 0) $fatal(1, "%0d turn checks failed", turn_errors);
     if (ts_checked == 0) $fatal(1, "no egress timestamp checked");
     if (stats_checked != frames_done)
       $fatal(1, "%0d transmit records for %0d frames", stats_checked, frames_done);
