@@ -690,7 +690,12 @@ to close at 0 for 10 cycles, where no check may fire. Both check every octet,
 ``tuser`` and the host sideband against a frame model, every transmit record
 against the frame that ended one cycle before, the first-beat mark against the
 interface, and ``hold_req_o`` against the software hold and the schedule's
-hold of every cycle.
+hold of every cycle. While the registered ``preempt_active_i`` is low, both
+also check from the handshakes that no first beat is offered while the other
+side has a frame open or a beat on show, or in the same cycle as the other
+side's first beat. An express wait with its gate closed, or with preemption
+inactive and a preemptable frame on the wire, is left out of the 8-cycle
+express delay bound.
 
 On port 8 the bench runs 241 back-to-back frames of one class on each side
 for 64, 65 and 128 octets and IMIX, with the sink always ready, and fails when
@@ -724,7 +729,8 @@ On port 0 it runs these cases:
      - A 1,500-octet frame starts
    * - Random traffic with preemption inactive
      - A side's first beat never while the other side has a frame out, and at
-       least 5 cycles after the other side's last beat
+       least 5 cycles after the other side's last beat unless the frame was
+       selected before that last beat
    * - 80 back-to-back frames of 64 to 120 octets at 1, 2.5 and 10 Gb/s into
        gate windows open for 480 to 800 cycles and closed for 160 to 320,
        behind a MAC that takes a beat only once the wire has sent every octet
@@ -736,6 +742,22 @@ On port 0 it runs these cases:
        preemption inactive, and an express frame of 64 to 300 octets queued
        once the second has started
      - No further preemptable frame starts before the express frame
+   * - Preemption inactive, a 600-octet preemptable frame selected and then
+       kept back for 400 cycles by the schedule's hold, the software hold,
+       its closed gate, or a close 20 ns ahead that it never fits, and an
+       express frame queued 20 cycles after the selection
+     - The express first beat within 8 cycles of its staging, its last beat
+       before the preemptable first beat, and that first beat within 8 cycles
+       of the later of the express last beat and the block clearing
+   * - Preemption inactive, an express frame selected and then kept back by
+       its closed gate or a close 20 ns ahead, and a 1,500-octet preemptable
+       frame queued 20 cycles later, the express block cleared while that
+       frame is on the wire
+     - The preemptable first beat within 8 cycles of its staging, and the
+       express first beat 1 to 8 cycles after the preemptable last beat
+   * - A 1,500-octet preemptable frame on the wire with preemption active,
+       an express frame selected, and preemption inactive from the next cycle
+     - The express first beat 1 to 8 cycles after the preemptable last beat
    * - Shaper order with classes 3, 2 (shaped at 1 %) and 1
      - Order 3, 2, 1, 1, 2 after a stalled class 0 frame
    * - Two 300-octet frames at 1,250,000 kb/s after an empty queue, after a
