@@ -1137,12 +1137,25 @@ Preemption inactive
 ~~~~~~~~~~~~~~~~~~~
 
 ``preempt_active_i`` is sampled one cycle late. While the sampled value is
-low, the two sides of the port are one transmitter. A side selects a frame
-only in a cycle in which the other side has no frame in flight, so the
-earliest selection is the cycle after the other side's last beat handshake.
-Its length check is made in that cycle like any other. When both sides could
-select in the same cycle, the express side goes first. A preemptable frame
-that was selected and is kept back by a hold still counts as in flight.
+low, the two sides of the port are one transmitter. A frame is on the wire
+from the cycle its first beat is offered to the handshake of its last beat.
+A side selects a frame, and offers a first beat, only in a cycle in which the
+other side has no frame on the wire, so the earliest is the cycle after the
+other side's last beat handshake. The length check of a selection is made in
+that cycle like any other.
+
+Express goes first. The preemptable side neither selects nor offers a first
+beat while the express side is idle with a frame eligible but for the
+preemptable frame on the wire, or has a selected frame whose first beat is
+not kept back by its gate or its length check. A selected frame of either
+side whose first beat is kept back, by a hold, a closed gate or the length
+check, does not hold the transmitter. The other side selects and sends its
+own frames meanwhile, and the kept-back first beat waits while they are on
+the wire.
+
+A frame that started while preemption was active can still be on the wire
+when the status falls. The other side's first beat then waits for its last
+beat.
 
 Credit-based shaper
 ~~~~~~~~~~~~~~~~~~~
@@ -1242,9 +1255,11 @@ before eligibility and is not part of the express delay below.
 ``exp_eligible_o`` is high while an express frame is eligible by the rules
 above and the express side is idle, and stays high until the frame's first
 beat is offered. The first beat of a stored frame is offered within 8 cycles
-of the first cycle of eligibility, whatever the preemptable side is doing. A
-cut-through frame's first beat also waits for the lead of its ingress (see
-Cut-through), so the bound does not apply to it.
+of the first cycle of eligibility, whatever the preemptable side is doing,
+unless its gate closes in that time or preemption is inactive while a
+preemptable frame is on the wire (see Preemption inactive). A cut-through
+frame's first beat also waits for the lead of its ingress (see Cut-through),
+so the bound does not apply to it.
 
 Cut-through
 -----------

@@ -94,10 +94,14 @@ side's frame (``busy_class_i``), and the first beat waits while it is high.
    * - Side
      - The first beat waits while
    * - Express
-     - The gate of its class is closed, or the frame does not fit
+     - The gate of its class is closed, or the frame does not fit. With the
+       registered ``preempt_active_i`` low, also while a preemptable frame is
+       on the wire
    * - Preemptable
      - ``hold_req_o`` is high, the gate of its class is closed, or the
-       registered ``preempt_active_i`` is low and the frame does not fit
+       registered ``preempt_active_i`` is low and the frame does not fit.
+       With the status low, also while an express frame is on the wire or
+       express goes first (below)
 
 Which fit counts depends on how long ago the frame was selected
 (``age_q`` in ``bj_tx_select``, 1 in the cycle after the selection). Up to
@@ -133,23 +137,42 @@ never taken back. Tracking the frame from the handshakes makes the block
 cover whatever beat the MAC would take as the start of a frame, and the
 editor's own ``block_first_i`` is tied low.
 
-A blocked frame stays selected and in flight until its first beat goes. With
-preemption inactive the other side waits as well.
+A blocked frame stays selected until its first beat goes, and the side
+selects nothing else meanwhile.
 
-While the registered ``preempt_active_i`` is low, a side selects only when the
-other side has nothing in flight. In flight (``flight_q`` in the adapter)
-runs from the selection to the handshake of the frame's own last beat. The
-preemptable side also yields while any express class is ready in every
-respect that does not depend on the preemptable side (``ready[SIDE_EXP]`` in
-``bj_tx_select``: staged, gate open, fresh, credit and fit). That includes an
-express class that waits only because the preemptable frame is still in
-flight. A side selects its next frame in the cycle its own last beat is
-taken, so without this rule the preemptable side would stay in flight from
-one frame to the next, and an express frame would wait for the whole
-preemptable backlog. So the two sides never select together, and an express
-frame goes at the first frame boundary after it is ready. The express side
-does not yield, since express frames go first. Port 8 always runs this way,
+While the registered ``preempt_active_i`` is low the two sides are one
+transmitter, and what counts is the wire. The adapter's ``wire_o``
+(``mac_open_q | mac_shown_q``) is high for a side from the cycle after its
+first beat is offered up to the handshake of its last beat. A side selects
+only while the other side's ``wire_o`` is low, and its first beat waits while
+it is high. In the cycle of the offer itself the rule below keeps the other
+side's first beat back. ``flight_o``, from the selection to the last beat,
+serves only the shaper.
+
+Express goes first. The preemptable side neither selects nor offers a first
+beat while the express side has a frame it could select (some express class
+ready and clear of the preemptable side's classes, ``exp_clear`` in
+``bj_tx_select``, with the express side open for selection or, at the first
+beat, idle), or while it has a selected frame that is not yet offered and that
+its own first beat check lets go (``exp_going``, from the adapter's
+``exp_unsent_o``). The test of a frame to select ignores the preemptable
+frame on the wire on purpose. A side selects its next frame in the cycle its
+own last beat is taken, so without it the preemptable side would select again
+on each last beat and an express frame would wait for the whole preemptable
+backlog. An express frame kept back by its gate or its length check leaves
+``exp_going`` low, so a preemptable frame uses the wire meanwhile, and a
+preemptable frame kept back by a hold does not hold the express side. When
+both first beats could go in one cycle, ``exp_going`` already blocks the
+preemptable one, so the two never start together. A busy express side opens
+for selection only on its last beat, while that frame is on the wire or, for
+a one-beat frame on port 8, still unsent, so the first beat block needs only
+the idle case. The express side does not yield. Port 8 always runs this way,
 because its ``preempt_active_i`` is tied low.
+
+When preemption falls while a preemptable frame is on the wire, an express
+frame selected before it waits for that frame's last beat. The express delay
+checker (``bj_tx_assert_express``) leaves such a wait out, as it does a wait
+in which the gate closed.
 
 Length-aware gating
 -------------------

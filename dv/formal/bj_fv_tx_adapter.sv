@@ -46,6 +46,7 @@ module bj_fv_tx_adapter
   logic [NUM_SIDES-1:0] prev;
   bj_class_t [NUM_SIDES-1:0] prev_class;
   logic exp_pending;
+  logic exp_unsent;
   logic [NUM_SIDES-1:0] flight;
   logic [NUM_SIDES-1:0] on_wire;
   bj_desc_t [NUM_SIDES-1:0] side_desc;
@@ -79,6 +80,7 @@ module bj_fv_tx_adapter
       .busy_i          (busy),
       .busy_class_i    (busy_class),
       .wire_i          (on_wire),
+      .exp_unsent_i    (exp_unsent),
       .open_i          (open),
       .prev_i          (prev),
       .prev_class_i    (prev_class),
@@ -116,6 +118,7 @@ module bj_fv_tx_adapter
       .prev_o        (prev),
       .prev_class_o  (prev_class),
       .exp_pending_o (exp_pending),
+      .exp_unsent_o  (exp_unsent),
       .flight_o      (flight),
       .wire_o        (on_wire),
       .desc_o        (side_desc),

@@ -25,6 +25,7 @@ module bj_fv_tx_select
     input logic      [  NUM_SIDES-1:0] busy_i,
     input bj_class_t [  NUM_SIDES-1:0] busy_class_i,
     input logic      [  NUM_SIDES-1:0] wire_i,
+    input logic                        exp_unsent_i,
     input logic      [  NUM_SIDES-1:0] open_i,
     input logic      [  NUM_SIDES-1:0] prev_i,
     input bj_class_t [  NUM_SIDES-1:0] prev_class_i
@@ -53,6 +54,7 @@ module bj_fv_tx_select
       .busy_i          (busy_i),
       .busy_class_i    (busy_class_i),
       .wire_i          (wire_i),
+      .exp_unsent_i    (exp_unsent_i),
       .open_i          (open_i),
       .prev_i          (prev_i),
       .prev_class_i    (prev_class_i),

@@ -44,6 +44,7 @@ module bj_tx_adapter
     output logic           [    NUM_SIDES-1:0] prev_o,
     output bj_class_t      [    NUM_SIDES-1:0] prev_class_o,
     output logic                               exp_pending_o,
+    output logic                               exp_unsent_o,
     output logic           [    NUM_SIDES-1:0] flight_o,
     output logic           [    NUM_SIDES-1:0] wire_o,
     output bj_desc_t       [    NUM_SIDES-1:0] desc_o,
@@ -459,6 +460,7 @@ module bj_tx_adapter
   assign busy_o = busy_q;
   assign flight_o = flight_q;
   assign wire_o = mac_open_q | mac_shown_q;
+  assign exp_unsent_o = exp_pending_q;
   assign desc_o = desc_q;
   assign front_desc_o = front_desc;
   assign busy_class_o = class_q;

@@ -64,6 +64,7 @@ module bj_tx_port
   logic [NUM_SIDES-1:0] first_block;
   logic exp_eligible;
   logic exp_pending;
+  logic exp_unsent;
   logic hold_req;
   logic ct_claimed;
   logic ct_busy;
@@ -179,6 +180,7 @@ module bj_tx_port
       .busy_i          (busy),
       .busy_class_i    (busy_class),
       .wire_i          (on_wire),
+      .exp_unsent_i    (exp_unsent),
       .open_i          (open),
       .prev_i          (prev),
       .prev_class_i    (prev_class),
@@ -216,6 +218,7 @@ module bj_tx_port
       .prev_o        (prev),
       .prev_class_o  (prev_class),
       .exp_pending_o (exp_pending),
+      .exp_unsent_o  (exp_unsent),
       .flight_o      (flight),
       .wire_o        (on_wire),
       .desc_o        (side_desc),

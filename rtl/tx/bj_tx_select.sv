@@ -34,6 +34,7 @@ module bj_tx_select
     input  logic      [  NUM_SIDES-1:0] busy_i,
     input  bj_class_t [  NUM_SIDES-1:0] busy_class_i,
     input  logic      [  NUM_SIDES-1:0] wire_i,
+    input  logic                        exp_unsent_i,
     input  logic      [  NUM_SIDES-1:0] open_i,
     input  logic      [  NUM_SIDES-1:0] prev_i,
     input  bj_class_t [  NUM_SIDES-1:0] prev_class_i,
@@ -50,9 +51,8 @@ module bj_tx_select
   logic [NUM_SIDES-1:0][NUM_CLASSES-1:0] clear;
   logic [NUM_SIDES-1:0][NUM_CLASSES-1:0] eligible;
   logic [NUM_SIDES-1:0] stop;
-  logic exp_wants;
+  logic exp_clear;
   logic exp_going;
-  logic exp_first;
   logic [NUM_SIDES-1:0] side_open;
   logic [NUM_SIDES-1:0] lag_off;
   logic [NUM_SIDES-1:0] fit_q;
@@ -95,18 +95,18 @@ module bj_tx_select
   end
 
   // While the port is one transmitter, express goes first when it can go: an
-  // idle express side with a frame to select, or an express frame selected
-  // whose first beat nothing blocks. An express frame that is kept back lets
-  // the preemptable side use the wire. The idle side's test leaves out the
-  // preemptable frame on the wire, so that the preemptable side does not
-  // select again on its own last beat and keep the express frame out for its
-  // whole backlog.
-  assign exp_wants = !busy_i[SIDE_EXP] && |clear[SIDE_EXP];
-  assign exp_going = busy_i[SIDE_EXP] && !wire_i[SIDE_EXP] && !stop[SIDE_EXP];
-  assign exp_first = exp_wants || exp_going;
+  // express side that can select a frame, or an express frame selected and
+  // not yet offered whose first beat nothing blocks. An express frame that is
+  // kept back lets the preemptable side use the wire. The test of a frame to
+  // select leaves out the preemptable frame on the wire, so that the
+  // preemptable side does not select again on its own last beat and keep the
+  // express frame out for its whole backlog.
+  assign exp_clear = |clear[SIDE_EXP];
+  assign exp_going = exp_unsent_i && !stop[SIDE_EXP];
 
   assign side_open[SIDE_EXP] = open_i[SIDE_EXP];
-  assign side_open[SIDE_PRE] = open_i[SIDE_PRE] && !hold_req && (active_q || !exp_first);
+  assign side_open[SIDE_PRE] = open_i[SIDE_PRE] && !hold_req
+      && (active_q || !((open_i[SIDE_EXP] && exp_clear) || exp_going));
 
   // Strict priority, class 7 first
   always_comb begin
@@ -156,10 +156,11 @@ module bj_tx_select
       || !(fits[SIDE_PRE] || active_q);
 
   // One transmitter: a first beat waits while the other side is on the wire,
-  // and a preemptable one also while express goes first
+  // and a preemptable one also while express goes first. A busy express side
+  // opens only on its last beat, so the idle test stands for it here.
   assign first_block_o[SIDE_EXP] = stop[SIDE_EXP] || (!active_q && wire_i[SIDE_PRE]);
-  assign first_block_o[SIDE_PRE] = stop[SIDE_PRE]
-      || (!active_q && (wire_i[SIDE_EXP] || exp_first));
+  assign first_block_o[SIDE_PRE] = stop[SIDE_PRE] || (!active_q
+      && (wire_i[SIDE_EXP] || exp_going || (!busy_i[SIDE_EXP] && exp_clear)));
 
   `BJ_ASSERT(SelAgeSaturates, age_q[SIDE_EXP] <= 3'd5 && age_q[SIDE_PRE] <= 3'd5)
   `BJ_ASSERT(SelNoPreStartUnderHold, start_o[SIDE_PRE] |-> !hold_req)
@@ -174,9 +175,11 @@ module bj_tx_select
     `BJ_ASSERT(SelAloneWhenInactive, start_o[s] && !active_q |-> !wire_i[1-s])
     `BJ_ASSERT(SelFirstAloneWhenInactive, !active_q && wire_i[1-s] |-> first_block_o[s])
   end
-  `BJ_ASSERT(SelPreYieldsWhenInactive, start_o[SIDE_PRE] && !active_q |-> !exp_first)
-  `BJ_ASSERT(SelPreFirstYields, !active_q && (start_o[SIDE_EXP] || exp_going)
-                                |-> first_block_o[SIDE_PRE])
+  `BJ_ASSERT(SelPreYieldsWhenInactive, start_o[SIDE_PRE] && !active_q
+                                       |-> !exp_going && !(open_i[SIDE_EXP] && exp_clear))
+  `BJ_ASSERT(SelPreFirstYields,
+             !active_q && ((start_o[SIDE_EXP] && !busy_i[SIDE_EXP]) || exp_going)
+             |-> first_block_o[SIDE_PRE])
   `BJ_ASSERT(
       SelStartsDiffer,
       !(start_o[SIDE_EXP] && start_o[SIDE_PRE] && start_class_o[SIDE_EXP] == start_class_o[SIDE_PRE]))
