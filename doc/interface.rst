@@ -1094,10 +1094,11 @@ as presented 3 cycles earlier:
 
 The 10 ns cover the 3 cycles of that check, so a first beat offered in cycle
 ``t`` ends on the wire by the close. A first beat kept back past ``s + 4``, by
-a hold, a closed gate, preemption going inactive or a slow fetch, therefore
-waits until its frame fits a window, and it is offered in the first cycle in
-which the gate is open, the hold is low and the frame fits. Once shown, a
-beat stays until it is taken.
+a hold, a closed gate, preemption going inactive, the other side's frame or a
+slow fetch, therefore waits until its frame fits a window, and it is offered
+in the first cycle in which the gate is open, the hold is low, the frame fits
+and, with preemption inactive, the other side lets it go (see Preemption
+inactive). Once shown, a beat stays until it is taken.
 
 Length-aware gating
 ~~~~~~~~~~~~~~~~~~~
