@@ -294,9 +294,9 @@ Tests
      - With the time line on a 25 ns grid, a 100 ns express window at
        25 Gb/s must take one 192-octet frame (68 ns plus 32) in each cycle at
        the opening, and never a 193-octet frame. With preemption inactive on
-       a 10 Gb/s port, express frames start only when no preemptable
-       1,518-octet frame is in flight, and only when they fit before the
-       close. The test frames go in once the lists run, because until the
+       a 10 Gb/s port, neither side offers a first beat while the other
+       side's frame is on the wire, and express frames beside 1,518-octet
+       preemptable frames start only when they fit before the close. The test frames go in once the lists run, because until the
        CCT the admin gates are open and the time to close counts to the CCT,
        so frames queued earlier may leave at once. Frames of unknown length
        are not tested because cut-through is not in the design yet

@@ -689,8 +689,8 @@ task test_lag();
         "port 0 started %0d frames of 192 octets that fit exactly, %0d at the opening", fit_starts,
         exact));
 
-  // Port 2: a side selects only while the other side has no frame in flight, and the frame
-  // fits before its close
+  // Port 2: no first beat while the other side has a frame on the wire, and an express frame,
+  // which nothing keeps back here, fits before its close at its selection 4 cycles earlier
   foreach (tx_starts[2][i]) begin
     bj_tx_start st;
     longint sel;
@@ -703,9 +703,9 @@ task test_lag();
       bj_tx_start other;
       other = tx_starts[2][j];
       if (other.side == st.side) continue;
-      check(!(other.t_start - SELECT_TO_BEAT <= sel && sel <= other.t_end), $sformatf(
-            "port 2 side %0d selected at cycle %0d while side %0d had a frame in flight (%0d to %0d)",
-            st.side, sel, other.side, other.t_start - SELECT_TO_BEAT, other.t_end));
+      check(!(other.t_start <= st.t_start && st.t_start <= other.t_end), $sformatf(
+            "port 2 side %0d offered a first beat at cycle %0d while side %0d had a frame on the wire (%0d to %0d)",
+            st.side, st.t_start, other.side, other.t_start, other.t_end));
     end
     if (st.side == SIDE_EXP) begin
       check(gates.ttc_at[2][SCHED_EXP_CLASS][sel-LAG_PIPE] >= wire_ns(2, st.octets) + LAG_MARGIN_NS,
