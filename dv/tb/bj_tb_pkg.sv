@@ -1466,6 +1466,7 @@ package bj_tb_pkg;
   bit hold_value[NUM_NET_PORTS];
   bit tx_in_frame[NUM_NET_PORTS][NUM_SIDES];
   int hold_starts_checked;
+  int one_tx_starts_checked;
   bit mgmt_busy;
 
   // Frames of a port taken aside for the test instead of the scoreboard, for runts too short

@@ -14,7 +14,8 @@ module bj_tb_tx_mac
     input  logic [NUM_SIDES-1:0][KEEP_W-1:0] tkeep_i,
     input  logic [NUM_SIDES-1:0]             tlast_i,
     input  logic [NUM_SIDES-1:0]             tuser_i,
-    input  logic                             hold_req_i
+    input  logic                             hold_req_i,
+    input  logic                             preempt_active_i
 );
 
   bj_tx_item                             items         [NUM_SIDES] [$];
@@ -38,6 +39,10 @@ module bj_tb_tx_mac
   bj_tx_item                             active;
   int                                    fragment_sent;
   bit                                    pre_suspended;
+
+  // One transmitter while preemption is inactive
+  bit                                    on_wire       [NUM_SIDES];
+  logic                                  dut_active_q;
 
   initial begin
     tready_o = '0;
@@ -248,6 +253,30 @@ module bj_tb_tx_mac
       tready_o[s] <= rst_ni && !held_low[s] &&
           (tx_paced[PORT] ? fifo_level[s] <= paced_level() : fifo_level[s] + KEEP_W <= tx_fifo_octets);
     end
+  end
+
+  // The harness registers preempt_active[] once into preempt_active_i, and the switch samples
+  // that one cycle late, so a first beat seen at this edge was decided on the value of
+  // preempt_active_i at the edge before. The wire model above keeps using preempt_active[].
+  always @(posedge clk_i) begin
+    bit starts[NUM_SIDES];
+    for (int s = 0; s < NUM_SIDES; s++) starts[s] = rst_ni && tvalid_i[s] && !on_wire[s];
+
+    if (rst_ni && !dut_active_q) begin
+      for (int s = 0; s < NUM_SIDES; s++) begin
+        if (!starts[s]) continue;
+        one_tx_starts_checked++;
+        check(!on_wire[1-s] && !starts[1-s], $sformatf(
+              "port %0d side %0d first beat offered with preemption inactive while side %0d %s",
+              PORT, s, 1 - s, on_wire[1-s] ? "has a frame on the wire" : "offers a first beat too"));
+      end
+    end
+
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      if (starts[s]) on_wire[s] = 1;
+      if (!rst_ni || (tvalid_i[s] && tready_o[s] && tlast_i[s])) on_wire[s] = 0;
+    end
+    dut_active_q <= preempt_active_i;
   end
 
 endmodule

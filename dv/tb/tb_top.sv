@@ -155,7 +155,8 @@ module tb_top;
         .tkeep_i   (tx_tkeep[p]),
         .tlast_i   (tx_tlast[p]),
         .tuser_i   (tx_tuser[p]),
-        .hold_req_i(hold_req[p])
+        .hold_req_i(hold_req[p]),
+        .preempt_active_i(preempt_active_q[p])
     );
   end
 
@@ -285,6 +286,7 @@ module tb_top;
              rx_fifo_octets_fast);
     $display("FIGURE tx_underruns %0d cycles", tx_underruns);
     $display("FIGURE rx_tready_low_max %0d cycles", rx_tready_low_peak);
+    $display("FIGURE one_tx_starts %0d frames", one_tx_starts_checked);
     $display("FIGURE cycles %0d cycles", cycle);
     $display("PASS %s: %0d checks", name, checks);
     $finish;
