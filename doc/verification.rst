@@ -58,9 +58,11 @@ synchronizer model, the DUT and the bus-functional models.
        ``preempt_active_i`` is high. It measures express blocking and idle
        wire time. When the wire needs the next octet of a frame that has
        started and no beat is there, the test fails, unless the testbench
-       itself held ``tready`` low during that frame. A test can take a
-       port's frames aside instead of the scoreboard, for runts too short
-       to carry an id.
+       itself held ``tready`` low during that frame. While the switch's
+       sampled ``preempt_active_i`` is low, a first beat offered on one side
+       while the other side has a frame on the wire, or on both sides at
+       once, fails the test. A test can take a port's frames aside instead
+       of the scoreboard, for runts too short to carry an id.
    * - Management BFM
      - 64-bit host source with the sideband held for the whole frame, and a
        sink that checks the sideband is constant within a frame. A frame can
