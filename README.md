@@ -129,7 +129,7 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | MAC receive FIFO peak at line rate | 512 octets at 25 Gb/s, 256 below | 65 octets at 25 Gb/s, 23 at 10 Gb/s | `tput_64`, `tput_65`, `tput_imix`, `wheel_spare` |
 | First beats past their gate's close, length-aware gating behind a MAC at line rate, 1 and 2.5 Gb/s | none | 0 of 495 at 1 Gb/s, 0 of 1,420 at 2.5 Gb/s | `lag_close_1g`, `lag_close_2g5` |
 | First beats kept back past their selection's check and offered past their close (hold, software hold, preemption going inactive, time set) | none | 0 of 32 kept-back frames at 10 Gb/s, 0 of 104 first beats over three routes | `lag_hold_release`, `lag_late_offer` |
-| Preemptable frames started ahead of a staged express frame, preemption inactive | none beyond the frame in flight | 0 in 8 rounds | `inactive_express_first` |
+| Preemptable frames started ahead of a staged express frame, preemption inactive | none beyond the frame on the wire | 0 in 8 rounds | `inactive_express_first` |
 | Express blocking on the modeled wire | | 35 cycles worst | `preempt_suspend` |
 | Shaped rate, 2 Gb/s idle slope on a 10 Gb/s port, 64,000 cycles | within the idle slope | 400,088 bits against 400,000 (100.022 %) | `cbs` |
 | Shaped class beside a lower class that can't be preempted | every selection follows the credit | 632 selections as the replayed credit gives, 79 bursts after a lower frame | `cbs_blocked` |
@@ -250,7 +250,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   | Commit | 77,595 | 100,000 | current |
   | Receive adapter, network port | 48,979 | 60,000 | current |
   | Queue manager | 100,070 | 120,000 | before the descriptor reserve |
-  | Transmit port, network port | 133,016 | 100,000 | late first-beat check (commit 9065087; +228 ps synthesized, +211 ps buffered), a miss |
+  | Transmit port, network port | 131,764 | 100,000 | one transmitter by the wire (commit 231de24; +183 ps synthesized, +140 ps buffered), a miss |
   | Buffer manager | 349,965 | 300,000 | bank wheel, a miss |
   | Stream filtering | 282,351 | 300,000 | current |
   | Management | 262,234 | 200,000 | before the statistics adder change |
