@@ -421,6 +421,21 @@ case in the test plan (``doc/verification.rst``).
      - ``lag_hold_release``, ``lag_late_offer``, ``tb_tx_port_net`` (late
        release case), ``tx_lag`` (side lanes), ``tx_gate``, ``tx_express``,
        planted faults on the side lanes and the age
+   * - CR27
+     - major
+     - With preemption inactive, a side selected only while the other side
+       had no frame in flight, from selection to last beat. A preemptable
+       frame kept back from its first beat by a hold, a closed gate or the
+       late length check kept a ready express frame off an idle wire through
+       its Set-And-Hold window, or for good when it fitted no window.
+     - What counts is the wire, from the first beat's offer to the last
+       beat. A kept-back frame leaves the wire to the other side, the
+       preemptable side yields to express frames that can go, and no first
+       beat goes beside the other side's frame on the wire, including one
+       started before preemption fell.
+     - ``inactive_blocked_express``, ``tb_tx_port_net`` (kept-back frame
+       cases), the testbench's one-transmitter check, ``tx_select``,
+       ``tx_gate``, ``tx_express``, planted faults on the new terms
    * - RV5
      - critical
      - 64-octet frames into a 25 Gb/s egress wait a whole wheel turn per
