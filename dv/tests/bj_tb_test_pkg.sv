@@ -29,6 +29,7 @@ package bj_tb_test_pkg;
     `include "bj_tests_wheel.svh"
     `include "bj_tests_lanes.svh"
     `include "bj_tests_churn.svh"
+    `include "bj_tests_inactive.svh"
   endclass
 
 endpackage

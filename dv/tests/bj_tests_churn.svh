@@ -106,6 +106,6 @@ endtask
 task run_churn_test(string name);
   case (name)
     "preempt_churn": test_preempt_churn();
-    default: $fatal(1, "unknown test %s", name);
+    default: run_inactive_test(name);
   endcase
 endtask
