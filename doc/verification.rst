@@ -375,6 +375,48 @@ Tests
        to close (wire times 303 ns and 383 ns), and with preemption going
        inactive the frame was still kept back 820 cycles after its release,
        past the window it fits
+   * - ``inactive_blocked_express``
+     - Port 5 at 10 Gb/s, with classes 0 to 3 preemptable, preemption
+       inactive and a MAC that takes beats at line rate, runs a list with a
+       hold advance of 1,000 ns. Class 0 is closed for 2,000 ns, all classes
+       are open for 1,000 + d ns, a hold entry closes classes 0 to 3 for
+       1,500 ns, a release entry opens all for 300 ns, classes 0 to 3 are
+       closed for 200 ns, and a last entry lasts 1,500 ns. Class 7 is open
+       throughout. A class 0 frame is selected as its gate opens and the
+       hold rises before its first beat. A class 7 frame sent in 100 ns into
+       the hold entry must have its first beat offered and its last beat
+       taken inside that entry, with no other frame on the port's streams
+       meanwhile, because a selected frame whose first beat has not gone
+       must not keep the other side from selecting. In case A (d = 14 ns,
+       the last entry all open, 6 rounds) the 681-octet class 0 frame (561 ns)
+       passes its length check 3 cycles after the opening. It fits no window
+       before the last entry and must start there 3 to 7 cycles after it
+       opens, with ``W + 10 <= ttc`` 3 cycles before. In case B (d = 4 ns,
+       classes 0 to 3 closed in the last entry) preemption is active at the
+       opening, so a 2,906-octet frame (2,341 ns) is selected without a
+       length check, and preemption goes inactive 500 ns later. The frame
+       fits no window and must not start in the 6 rounds that follow, each
+       with a class 7 frame, and it drains once preemption is active again.
+       The class 7 frames are 147 octets in the first round of case A and 64
+       to 200 octets in the others. Every round checks that the class 0
+       frame was staged before its gate opened and that the hold rose
+       between its selection and its first beat. ``+BLOCKED_CASES=<mask>``
+       runs one case (bits 0 and 1)
+     - Preemption inactive, Gates and hold, Length-aware gating
+     - Fails on this tree at seed 89 and at seeds 303 and 404, because a
+       kept-back preemptable frame still keeps the express side from
+       selecting. In the first round of case A the class 7 frame was sent
+       in at cycle 40,746 (seed 89) and offered at cycle 41,533, 2,561 ns
+       into the 1,500 ns hold entry, after the class 0 frame's last beat,
+       and its last beat was taken 2,686 ns in. Case B run alone failed in
+       its first round, where the class 7 frame sent in at cycle 43,144 was
+       still not offered at cycle 44,212 with no frame on the port's
+       streams. A copy of the test with the two class 7 checks turned into
+       messages ran to the end at the same three seeds. There every class
+       0 frame of case A started 3 cycles after the last entry opened, the
+       case B frame did not start while preemption was inactive and left
+       660 cycles after it went active, the class 7 frames of case B left
+       only then, and the scoreboard and idle checks passed
    * - ``cbs``
      - A class shaped at 2 Gb/s on a 10 Gb/s port, backlogged beside a lower
        class. The wire bits of its frames selected in 64,000 cycles must be
