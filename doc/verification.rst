@@ -1722,6 +1722,18 @@ when CI stopped them two hours later.
        mapping and the preemption status change freely, and a class never
        starts on one side while its frame, or the last beat of its frame, is
        still on the other.
+       With preemption inactive no first beat is let go while the other side
+       has a frame on the wire, and the preemptable side neither selects nor
+       lets its first beat go while express starts, has an idle side with a
+       class to start, or has a selected frame off the wire that its own
+       checks let go. An open express side with a class it can start starts
+       the highest one unless preemption is inactive and a preemptable frame
+       is on the wire, and its first beat waits only for its own checks and
+       that frame. When express is held up and off the wire, or preemption is
+       active, the preemptable side starts its highest class if it is open
+       and not held, and its first beat waits only for its own checks (hold,
+       gate and fit). The harness assumes that a busy side is open only with
+       its frame on the wire, which ``tx_gate`` proves for the adapter.
    * - ``tx_lag``
      - ``bj_tx_lag`` with ``BJ_FORMAL`` (2 classes), free time to close,
        speed, front entries and side frames
@@ -1748,7 +1760,10 @@ when CI stopped them two hours later.
        frame, and a preemptable frame while the registered preemption status
        is inactive, must also fit: by the selection's check up to the fourth
        cycle after selection, and by the side's own check (a free input
-       here) from the fifth.
+       here) from the fifth. With the registered preemption status inactive,
+       no first beat is offered while the other side has a frame open or a
+       beat shown. A busy side is open for selection only with its frame on
+       the wire.
    * - ``queue_manager``
      - ``bj_queue_manager`` with ``BJ_FORMAL`` (2 ports, 2 classes, 16
        descriptor entries, so the pool is dry at 12 queued copies), free
@@ -1794,9 +1809,12 @@ when CI stopped them two hours later.
        the frame's first beat at its stream output within 8 cycles, counted
        as ``bj_tx_assert_express`` counts, and never without such a cycle,
        whatever the preemptable side does. A wait in which the gate of the
-       frame's class closes is left out, as in the checker. Without such a
-       closure the first beat is out by the fourth cycle after selection,
-       before the side's own length check takes over.
+       frame's class closes, or in which preemption is inactive while a
+       preemptable frame is on the wire, is left out, as in the checker.
+       Without either the first beat is out by the fourth cycle after
+       selection, before the side's own length check takes over. With
+       preemption inactive the two sides never offer first beats in one
+       cycle, nor one while the other has a frame open or a beat shown.
    * - ``tx_express_path``
      - ``bj_tx_fetch`` into ``bj_tx_editor`` of the express side, stored
        frames of 64 to 9,216 octets with every edit, free payload and MAC
@@ -1990,6 +2008,20 @@ each failed there.
      - The eligibility term no longer checks ``prev`` of the other side
      - Fails at once (PDR), on the new assertion against the other side's
        last beat
+   * - ``tx_select``
+     - Selection as it was before the port became one transmitter on the
+       wire: a side waits only at selection for the other side's frame, the
+       preemptable side yields to every ready express class, and the first
+       beat waits only for its own checks
+     - A bounded run to depth 8 that keeps going after a failure fails on
+       five assertions of the one transmitter: the first-beat block against
+       the other side's wire, the preemptable first beat and selection while
+       express can go, the express first-beat block, and the preemptable
+       start while express is held up
+   * - ``tx_gate``
+     - The same copy of ``bj_tx_select``
+     - A bounded run to depth 12 fails at step 11, on a first beat offered
+       while the other side has a frame open or a beat shown
    * - ``tx_lag``
      - At 2.5 Gb/s the scaled margin is one larger (``5 * margin + 1``)
      - Fails in the base case at step 4 and in induction
