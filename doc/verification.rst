@@ -2022,6 +2022,11 @@ each failed there.
      - The same copy of ``bj_tx_select``
      - A bounded run to depth 12 fails at step 11, on a first beat offered
        while the other side has a frame open or a beat shown
+   * - ``tx_express``
+     - The same copy of ``bj_tx_select``
+     - A bounded run to depth 16 fails at step 13, on a first beat offered
+       while the other side has a frame open or a beat shown and on two first
+       beats in one cycle. The express bound itself held to that depth.
    * - ``tx_lag``
      - At 2.5 Gb/s the scaled margin is one larger (``5 * margin + 1``)
      - Fails in the base case at step 4 and in induction
