@@ -1769,15 +1769,17 @@ when CI stopped them two hours later.
        With preemption inactive no first beat is let go while the other side
        has a frame on the wire, and the preemptable side neither selects nor
        lets its first beat go while express starts, has an idle side with a
-       class to start, or has a selected frame off the wire that its own
+       class to start, or has a selected frame not yet offered that its own
        checks let go. An open express side with a class it can start starts
        the highest one unless preemption is inactive and a preemptable frame
        is on the wire, and its first beat waits only for its own checks and
        that frame. When express is held up and off the wire, or preemption is
        active, the preemptable side starts its highest class if it is open
        and not held, and its first beat waits only for its own checks (hold,
-       gate and fit). The harness assumes that a busy side is open only with
-       its frame on the wire, which ``tx_gate`` proves for the adapter.
+       gate and fit). The harness assumes what the adapter shows: an idle
+       side is open, a busy side is open only with its frame on the wire
+       (``tx_gate`` proves this for the adapter), and an express frame not
+       yet offered keeps its side busy.
    * - ``tx_lag``
      - ``bj_tx_lag`` with ``BJ_FORMAL`` (2 classes), free time to close,
        speed, front entries and side frames

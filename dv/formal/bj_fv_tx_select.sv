@@ -87,12 +87,16 @@ module bj_fv_tx_select
 
   always_comb assume (rst_ni == started_q);
 
-  // A busy side is open for the next selection only on its last beat, so its
-  // frame is then on the wire. The tx_gate job proves this for the adapter of
-  // a network port. Without it an express side open on a frame kept back from
-  // its first beat would start again alongside the preemptable side.
+  // What the adapter shows. An idle side is open, and a busy side is open for
+  // the next selection only on its last beat, so its frame is then on the
+  // wire (the tx_gate job proves this for the adapter of a network port). An
+  // express frame not yet offered keeps its side busy.
   always_comb begin
-    for (int s = 0; s < NUM_SIDES; s++) assume (!(busy_i[s] && open_i[s]) || wire_i[s]);
+    for (int s = 0; s < NUM_SIDES; s++) begin
+      assume (busy_i[s] || open_i[s]);
+      assume (!(busy_i[s] && open_i[s]) || wire_i[s]);
+    end
+    assume (!exp_unsent_i || busy_i[SIDE_EXP]);
   end
 
   // Selection's fit of each side's frame, and from the fifth cycle after
@@ -154,14 +158,14 @@ module bj_fv_tx_select
   end
 
   // Express can go: an idle side with a class to start, or a selected frame
-  // off the wire that its own checks let go
+  // not yet offered that its own checks let go
   logic exp_idle_wants;
   logic exp_sel_goes;
   logic exp_held_up;
 
   assign exp_idle_wants = !busy_i[SIDE_EXP] && any_start[SIDE_EXP];
-  assign exp_sel_goes = busy_i[SIDE_EXP] && !wire_i[SIDE_EXP] && !stop_exp;
-  assign exp_held_up = busy_i[SIDE_EXP] ? stop_exp : !any_start[SIDE_EXP];
+  assign exp_sel_goes = exp_unsent_i && !stop_exp;
+  assign exp_held_up = busy_i[SIDE_EXP] ? !exp_sel_goes : !any_start[SIDE_EXP];
 
   always_comb begin
     if (rst_ni) begin
