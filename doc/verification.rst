@@ -303,7 +303,7 @@ Tests
        so frames queued earlier may leave at once. Frames of unknown length
        are not tested because cut-through is not in the design yet
      - Length-aware gating, R4
-     - Passes. 40 exact-fit starts, none of the 3 over-long frames, 11
+     - Passes. 40 exact-fit starts, none of the 3 over-long frames, 114
        express starts beside preemptable frames with preemption inactive
    * - ``preempt_inactive_hold``
      - Preemption goes inactive after each scheduled hold rises with a
@@ -405,20 +405,13 @@ Tests
        between its selection and its first beat. ``+BLOCKED_CASES=<mask>``
        runs one case (bits 0 and 1)
      - Preemption inactive, Gates and hold, Length-aware gating
-     - Fails on this tree at seed 89 and at seeds 303 and 404, because a
-       kept-back preemptable frame still keeps the express side from
-       selecting. In the first round of case A the class 7 frame was sent
-       in at cycle 40,746 (seed 89) and offered at cycle 41,533, 2,561 ns
-       into the 1,500 ns hold entry, after the class 0 frame's last beat,
-       and its last beat was taken 2,686 ns in. Case B run alone failed in
-       its first round, where the class 7 frame sent in at cycle 43,144 was
-       still not offered at cycle 44,212 with no frame on the port's
-       streams. A copy of the test with the two class 7 checks turned into
-       messages ran to the end at the same three seeds. There every class
-       0 frame of case A started 3 cycles after the last entry opened, the
-       case B frame did not start while preemption was inactive and left
-       660 cycles after it went active, the class 7 frames of case B left
-       only then, and the scoreboard and idle checks passed
+     - Passes at seeds 89, 90, 303 and 404. Every class 7 frame had its
+       first beat 251 to 381 ns and its last beat at most 530 ns into the
+       1,500 ns hold entry. Every class 0 frame of case A started 3 cycles
+       after the last entry opened, and the case B frame stayed back for
+       36,456 ns with preemption inactive and left 660 cycles after it went
+       active. The test fails on a selection that counts a kept-back frame
+       as holding the transmitter
    * - ``cbs``
      - A class shaped at 2 Gb/s on a 10 Gb/s port, backlogged beside a lower
        class. The wire bits of its frames selected in 64,000 cycles must be

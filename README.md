@@ -130,6 +130,8 @@ Measured by `make test` (Verilator, assertions on, random initial state).
 | First beats past their gate's close, length-aware gating behind a MAC at line rate, 1 and 2.5 Gb/s | none | 0 of 495 at 1 Gb/s, 0 of 1,420 at 2.5 Gb/s | `lag_close_1g`, `lag_close_2g5` |
 | First beats kept back past their selection's check and offered past their close (hold, software hold, preemption going inactive, time set) | none | 0 of 32 kept-back frames at 10 Gb/s, 0 of 104 first beats over three routes | `lag_hold_release`, `lag_late_offer` |
 | Preemptable frames started ahead of a staged express frame, preemption inactive | none beyond the frame on the wire | 0 in 8 rounds | `inactive_express_first` |
+| Express frames behind a kept-back preemptable frame, preemption inactive, 147 to 200 octets sent in 100 ns into a 1,500 ns Set-And-Hold window | each inside the window | 12 of 12 per seed at 4 seeds, last beats by 530 ns | `inactive_blocked_express` |
+| First beats beside the other side's frame on the wire, preemption inactive | none | 0 of 1,277 first beats | testbench MAC check in `preempt_churn`, `lag`, `inactive_express_first`, `preempt_inactive_hold`, `lag_late_offer`, `lag_hold_release`, `inactive_blocked_express` |
 | Express blocking on the modeled wire | | 35 cycles worst | `preempt_suspend` |
 | Shaped rate, 2 Gb/s idle slope on a 10 Gb/s port, 64,000 cycles | within the idle slope | 400,088 bits against 400,000 (100.022 %) | `cbs` |
 | Shaped class beside a lower class that can't be preempted | every selection follows the credit | 632 selections as the replayed credit gives, 79 bursts after a lower frame | `cbs_blocked` |
