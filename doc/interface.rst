@@ -1059,10 +1059,13 @@ eligible when all of these hold:
 * the class's credit is zero or more, when the class is shaped,
 * no frame of the same class is still being sent on the other side,
 * for the preemptable side, ``hold_req_o`` is low,
-* while preemption is inactive, no frame is in flight on the other side.
+* while preemption is inactive, the other side has no frame on the wire
+  and, for the preemptable side, express does not go first (see Preemption
+  inactive).
 
-A frame is in flight from its selection to the handshake of its last beat,
-both cycles included.
+A frame is on the wire from the cycle its first beat is offered to the
+handshake of its last beat, both cycles included, and in flight from its
+selection to that handshake.
 
 Gates and hold
 ~~~~~~~~~~~~~~

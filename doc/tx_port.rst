@@ -672,9 +672,9 @@ Every module asserts its handshakes stay stable until taken. There are
 assertions for no preemptable start while ``hold_req_o`` is high, starts only
 of a staged front entry of the side's own class with its gate open, its
 credit not negative and, where it applies, its length check passed, never two
-selections or a selection beside a frame in flight while preemption is
-inactive, no preemptable selection beside a ready express class while
-preemption is inactive, no selection on a network port's busy side before
+selections, and no selection or first beat beside the other side's frame on
+the wire, while preemption is inactive, no preemptable selection or first
+beat while express goes first with preemption inactive, no selection on a network port's busy side before
 its last beat's handshake, pops only into a free entry, held entries filling
 the front first, staged writes and fetches only to held or locked entries, bounds on staged
 rows, reads in flight and FIFO fill, responses arriving exactly when expected,
