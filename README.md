@@ -393,6 +393,14 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   a selection and its first beat. Planted fault M279 (the age of the
   selection not restarted) passes `tb_tx_port_net` and is caught by the
   `tx_gate` proof only.
+- With preemption inactive, an express frame selected before the status
+  fell waits for a preemptable frame already on the wire, and the 8-cycle
+  express bound leaves such a wait out. The testbench's check of first beats
+  beside the other side's frame judges them on the status of two cycles
+  before, as the switch samples it, but no test offers a first beat within
+  two cycles of a status change, so a check on the wrong cycle would pass
+  the suite. Port 8 has one stream at its interface, so only the RTL
+  assertions and `tb_tx_port` check it as one transmitter.
 - In the cycles of a `PORT_CTRL` write before its handshake, the testbench
   checks only the schedule's part of `hold_req_o`, and the software hold is
   checked from the handshake on.
