@@ -58,9 +58,11 @@ synchronizer model, the DUT and the bus-functional models.
        ``preempt_active_i`` is high. It measures express blocking and idle
        wire time. When the wire needs the next octet of a frame that has
        started and no beat is there, the test fails, unless the testbench
-       itself held ``tready`` low during that frame. A test can take a
-       port's frames aside instead of the scoreboard, for runts too short
-       to carry an id.
+       itself held ``tready`` low during that frame. While the switch's
+       sampled ``preempt_active_i`` is low, a first beat offered on one side
+       while the other side has a frame on the wire, or on both sides at
+       once, fails the test. A test can take a port's frames aside instead
+       of the scoreboard, for runts too short to carry an id.
    * - Management BFM
      - 64-bit host source with the sideband held for the whole frame, and a
        sink that checks the sideband is constant within a frame. A frame can
@@ -294,14 +296,14 @@ Tests
      - With the time line on a 25 ns grid, a 100 ns express window at
        25 Gb/s must take one 192-octet frame (68 ns plus 32) in each cycle at
        the opening, and never a 193-octet frame. With preemption inactive on
-       a 10 Gb/s port, express frames start only when no preemptable
-       1,518-octet frame is in flight, and only when they fit before the
-       close. The test frames go in once the lists run, because until the
+       a 10 Gb/s port, neither side offers a first beat while the other
+       side's frame is on the wire, and express frames beside 1,518-octet
+       preemptable frames start only when they fit before the close. The test frames go in once the lists run, because until the
        CCT the admin gates are open and the time to close counts to the CCT,
        so frames queued earlier may leave at once. Frames of unknown length
        are not tested because cut-through is not in the design yet
      - Length-aware gating, R4
-     - Passes. 40 exact-fit starts, none of the 3 over-long frames, 11
+     - Passes. 40 exact-fit starts, none of the 3 over-long frames, 114
        express starts beside preemptable frames with preemption inactive
    * - ``preempt_inactive_hold``
      - Preemption goes inactive after each scheduled hold rises with a
@@ -375,6 +377,41 @@ Tests
        to close (wire times 303 ns and 383 ns), and with preemption going
        inactive the frame was still kept back 820 cycles after its release,
        past the window it fits
+   * - ``inactive_blocked_express``
+     - Port 5 at 10 Gb/s, with classes 0 to 3 preemptable, preemption
+       inactive and a MAC that takes beats at line rate, runs a list with a
+       hold advance of 1,000 ns. Class 0 is closed for 2,000 ns, all classes
+       are open for 1,000 + d ns, a hold entry closes classes 0 to 3 for
+       1,500 ns, a release entry opens all for 300 ns, classes 0 to 3 are
+       closed for 200 ns, and a last entry lasts 1,500 ns. Class 7 is open
+       throughout. A class 0 frame is selected as its gate opens and the
+       hold rises before its first beat. A class 7 frame sent in 100 ns into
+       the hold entry must have its first beat offered and its last beat
+       taken inside that entry, with no other frame on the port's streams
+       meanwhile, because a selected frame whose first beat has not gone
+       must not keep the other side from selecting. In case A (d = 14 ns,
+       the last entry all open, 6 rounds) the 681-octet class 0 frame (561 ns)
+       passes its length check 3 cycles after the opening. It fits no window
+       before the last entry and must start there 3 to 7 cycles after it
+       opens, with ``W + 10 <= ttc`` 3 cycles before. In case B (d = 4 ns,
+       classes 0 to 3 closed in the last entry) preemption is active at the
+       opening, so a 2,906-octet frame (2,341 ns) is selected without a
+       length check, and preemption goes inactive 500 ns later. The frame
+       fits no window and must not start in the 6 rounds that follow, each
+       with a class 7 frame, and it drains once preemption is active again.
+       The class 7 frames are 147 octets in the first round of case A and 64
+       to 200 octets in the others. Every round checks that the class 0
+       frame was staged before its gate opened and that the hold rose
+       between its selection and its first beat. ``+BLOCKED_CASES=<mask>``
+       runs one case (bits 0 and 1)
+     - Preemption inactive, Gates and hold, Length-aware gating
+     - Passes at seeds 89, 90, 303 and 404. Every class 7 frame had its
+       first beat 251 to 381 ns and its last beat at most 530 ns into the
+       1,500 ns hold entry. Every class 0 frame of case A started 3 cycles
+       after the last entry opened, and the case B frame stayed back for
+       36,456 ns with preemption inactive and left 660 cycles after it went
+       active. The test fails on a selection that counts a kept-back frame
+       as holding the transmitter
    * - ``cbs``
      - A class shaped at 2 Gb/s on a 10 Gb/s port, backlogged beside a lower
        class. The wire bits of its frames selected in 64,000 cycles must be
@@ -1788,6 +1825,20 @@ when CI stopped them two hours later.
        mapping and the preemption status change freely, and a class never
        starts on one side while its frame, or the last beat of its frame, is
        still on the other.
+       With preemption inactive no first beat is let go while the other side
+       has a frame on the wire, and the preemptable side neither selects nor
+       lets its first beat go while express starts, has an idle side with a
+       class to start, or has a selected frame not yet offered that its own
+       checks let go. An open express side with a class it can start starts
+       the highest one unless preemption is inactive and a preemptable frame
+       is on the wire, and its first beat waits only for its own checks and
+       that frame. When express is held up and off the wire, or preemption is
+       active, the preemptable side starts its highest class if it is open
+       and not held, and its first beat waits only for its own checks (hold,
+       gate and fit). The harness assumes what the adapter shows: an idle
+       side is open, a busy side is open only with its frame on the wire
+       (``tx_gate`` proves this for the adapter), and an express frame not
+       yet offered keeps its side busy.
    * - ``tx_lag``
      - ``bj_tx_lag`` with ``BJ_FORMAL`` (2 classes), free time to close,
        speed, front entries and side frames
@@ -1814,7 +1865,10 @@ when CI stopped them two hours later.
        frame, and a preemptable frame while the registered preemption status
        is inactive, must also fit: by the selection's check up to the fourth
        cycle after selection, and by the side's own check (a free input
-       here) from the fifth.
+       here) from the fifth. With the registered preemption status inactive,
+       no first beat is offered while the other side has a frame open or a
+       beat shown. A busy side is open for selection only with its frame on
+       the wire.
    * - ``queue_manager``
      - ``bj_queue_manager`` with ``BJ_FORMAL`` (2 ports, 2 classes, 16
        descriptor entries, so the pool is dry at 12 queued copies), free
@@ -1860,9 +1914,12 @@ when CI stopped them two hours later.
        the frame's first beat at its stream output within 8 cycles, counted
        as ``bj_tx_assert_express`` counts, and never without such a cycle,
        whatever the preemptable side does. A wait in which the gate of the
-       frame's class closes is left out, as in the checker. Without such a
-       closure the first beat is out by the fourth cycle after selection,
-       before the side's own length check takes over.
+       frame's class closes, or in which preemption is inactive while a
+       preemptable frame is on the wire, is left out, as in the checker.
+       Without either the first beat is out by the fourth cycle after
+       selection, before the side's own length check takes over. With
+       preemption inactive the two sides never offer first beats in one
+       cycle, nor one while the other has a frame open or a beat shown.
    * - ``tx_express_path``
      - ``bj_tx_fetch`` into ``bj_tx_editor`` of the express side, stored
        frames of 64 to 9,216 octets with every edit, free payload and MAC
@@ -2056,6 +2113,25 @@ each failed there.
      - The eligibility term no longer checks ``prev`` of the other side
      - Fails at once (PDR), on the new assertion against the other side's
        last beat
+   * - ``tx_select``
+     - Selection as it was before the port became one transmitter on the
+       wire: a side waits only at selection for the other side's frame, the
+       preemptable side yields to every ready express class, and the first
+       beat waits only for its own checks
+     - A bounded run to depth 8 that keeps going after a failure fails on
+       five assertions of the one transmitter: the first-beat block against
+       the other side's wire, the preemptable first beat and selection while
+       express can go, the express first-beat block, and the preemptable
+       start while express is held up
+   * - ``tx_gate``
+     - The same copy of ``bj_tx_select``
+     - A bounded run to depth 12 fails at step 11, on a first beat offered
+       while the other side has a frame open or a beat shown
+   * - ``tx_express``
+     - The same copy of ``bj_tx_select``
+     - A bounded run to depth 16 fails at step 13, on a first beat offered
+       while the other side has a frame open or a beat shown and on two first
+       beats in one cycle. The express bound itself held to that depth.
    * - ``tx_lag``
      - At 2.5 Gb/s the scaled margin is one larger (``5 * margin + 1``)
      - Fails in the base case at step 4 and in induction
