@@ -1680,11 +1680,11 @@ table.
 When selection started to treat the two sides of a port as one transmitter on
 the wire, the first-beat checks of gate, fit and hold moved from
 ``first_block_o`` into ``stop``, and the preemptable side's yield now reads
-``exp_first``. The rows on those lines kept their ids and their kind of
-fault on the new text. M240 and M246 drop the hold or the gate from
+``exp_clear`` and ``exp_going``. The rows on those lines kept their ids and
+their kind of fault on the new text. M240 and M246 drop the hold or the gate from
 ``stop[SIDE_PRE]``, M245, M247 and M273 change ``stop[SIDE_EXP]``, M269
 lets the preemptable side yield only to an express class that is eligible,
-and M270 makes ``exp_wants`` read the preemptable side's classes. The rows
+and M270 makes ``exp_clear`` read the preemptable side's classes. The rows
 below them in ``bj_tx_select`` and ``bj_tx_adapter`` took their new line
 numbers, and so did 44 rows of other units whose lines earlier changes had
 moved, each on the line that ``run.sh`` already picked. M281 to M290 plant
@@ -1703,13 +1703,15 @@ faults in the new logic:
      - ``clear`` ignores the other side's busy class
      - ``tx_select``, class busy on the other side, step 1
    * - M283
-     - ``exp_wants`` holds while the express side is busy
-     - ``tx_select``, preemptable side starts its highest class, step 1
+     - The preemptable first beat yields to a clear express class while the
+       express side is busy
+     - ``tx_select``, preemptable first beat as its own checks allow, step 3
    * - M284
      - ``exp_going`` ignores the express side's own checks
      - ``tx_select``, preemptable side starts its highest class, step 1
    * - M285
-     - ``exp_first`` leaves out a selected express frame
+     - The preemptable first beat does not yield to a selected express
+       frame that can go
      - ``tx_select``, preemptable first beat yields, step 4
    * - M286
      - The preemptable side never yields in selection
@@ -1722,26 +1724,28 @@ faults in the new logic:
      - ``tx_select``, first beat alone on the wire, step 2
    * - M289
      - Eligibility ignores the other side's frame on the wire
-     - ``tx_select``, both sides start, step 1
+     - ``tx_select``, start beside the other side's frame, step 1
    * - M290
      - ``bj_tx_assert_express`` counts a wait behind a preemptable frame on
        the wire with preemption inactive
      - ``tb_tx_port_net``, ``PortExpressBound``
 
 The rows of ``sel``, ``first`` and ``express`` were run with
-``dv/mutants/run.sh``, one unit at a time, on the tree whose selection and
-adapter harnesses check one transmitter and whose port bench has the cases of
-kept-back frames. Of the 34 rows, 33 were killed and M47 is proved
-equivalent. M273 now fails the bounded express job at step 13 after 4 min
-44 s, on the harness's invariant on the selection age of a pending express
-frame that is not shut out, and not on the delay bound. M241 now fails
+``dv/mutants/run.sh``, one unit at a time, on the tree where the express
+side's precedence is timed from its unsent frame and whose selection and
+adapter harnesses check one transmitter. Of the 34 rows, 33 were killed and
+M47 is proved equivalent. M273 fails the bounded express job at step 13
+after 4 min 15 s, on the harness's invariant on the selection age of a
+pending express frame that is not shut out, and not on the delay bound.
+M290 fails ``tb_tx_port_net`` on ``PortExpressBound``. M241 now fails
 ``tb_tx_port`` on ``PortNoPreStartUnderHold``. ``tx_gate`` does not catch
-M287. Its base case of 12 steps passes and its induction fails, which
-decides nothing, so the row names ``tx_select``.
-On the same tree without a fault, ``tx_select``, ``tx_gate``, ``tx_hold``
-and ``tx_express`` prove, ``tb_tx_port`` and ``tb_tx_port_net`` pass at
-seed 1, and the bounded express job passes its 20 steps in 39 minutes of
-wall time on a shared machine.
+M287. On the tree before the unsent frame its base case of 12 steps passed
+and its induction failed, which decides nothing, so the row names
+``tx_select``. On the unsent-frame tree without a fault, ``tx_select``, ``tx_gate``, ``tx_hold`` and
+``tx_express`` prove, and ``tb_tx_port`` and ``tb_tx_port_net`` pass at
+seed 1. The bounded express job was not run there without a fault. On the
+tree before the unsent frame it passed its 20 steps in 39 minutes of wall
+time on a shared machine.
 
 Proofs
 ------
