@@ -1677,18 +1677,12 @@ were killed. The rows of the slot arbiter
 (M80, M81) and of the read count clear (M19), whose lines are gone, left the
 table.
 
-When selection started to treat the two sides of a port as one transmitter on
-the wire, the first-beat checks of gate, fit and hold moved from
-``first_block_o`` into ``stop``, and the preemptable side's yield now reads
-``exp_clear`` and ``exp_going``. The rows on those lines kept their ids and
-their kind of fault on the new text. M240 and M246 drop the hold or the gate from
-``stop[SIDE_PRE]``, M245, M247 and M273 change ``stop[SIDE_EXP]``, M269
+The rows on the one-transmitter logic of selection, the adapter and the
+express checker fail these checks. The first-beat checks of gate, fit and
+hold sit in ``stop``, where M240 and M246 drop the hold or the gate from
+``stop[SIDE_PRE]`` and M245, M247 and M273 change ``stop[SIDE_EXP]``. M269
 lets the preemptable side yield only to an express class that is eligible,
-and M270 makes ``exp_clear`` read the preemptable side's classes. The rows
-below them in ``bj_tx_select`` and ``bj_tx_adapter`` took their new line
-numbers, and so did 44 rows of other units whose lines earlier changes had
-moved, each on the line that ``run.sh`` already picked. M281 to M290 plant
-faults in the new logic:
+and M270 makes ``exp_clear`` read the preemptable side's classes.
 
 .. list-table::
    :header-rows: 1
@@ -1729,23 +1723,19 @@ faults in the new logic:
      - ``bj_tx_assert_express`` counts a wait behind a preemptable frame on
        the wire with preemption inactive
      - ``tb_tx_port_net``, ``PortExpressBound``
+   * - M291
+     - The adapter never shows an express frame as unsent, so a
+       preemptable first beat goes ahead of a selected express frame
+     - ``tb_tx_port_net``, ``PortExpressBound``
 
-The rows of ``sel``, ``first`` and ``express`` were run with
-``dv/mutants/run.sh``, one unit at a time, on the tree where the express
-side's precedence is timed from its unsent frame and whose selection and
-adapter harnesses check one transmitter. Of the 34 rows, 33 were killed and
-M47 is proved equivalent. M273 fails the bounded express job at step 13
-after 4 min 15 s, on the harness's invariant on the selection age of a
-pending express frame that is not shut out, and not on the delay bound.
-M290 fails ``tb_tx_port_net`` on ``PortExpressBound``. M241 now fails
-``tb_tx_port`` on ``PortNoPreStartUnderHold``. ``tx_gate`` does not catch
-M287. On the tree before the unsent frame its base case of 12 steps passed
-and its induction failed, which decides nothing, so the row names
-``tx_select``. On the unsent-frame tree without a fault, ``tx_select``, ``tx_gate``, ``tx_hold`` and
-``tx_express`` prove, and ``tb_tx_port`` and ``tb_tx_port_net`` pass at
-seed 1. The bounded express job was not run there without a fault. On the
-tree before the unsent frame it passed its 20 steps in 39 minutes of wall
-time on a shared machine.
+The rows of ``sel``, ``first`` and ``express`` (34 rows before M291) were
+run with ``dv/mutants/run.sh``, one unit at a time. 33 were killed and M47 is
+proved equivalent. M273 fails the bounded express job at step 13, on the
+harness's invariant on the selection age of a pending express frame, and
+not on the delay bound. ``tx_gate`` does not decide M287 (its base case of
+12 steps passes and its induction fails), so the row names ``tx_select``.
+The bounded express job without a fault takes about 39 minutes and was not
+run on this tree.
 
 Proofs
 ------

@@ -349,7 +349,8 @@ module bj_fv_tx_adapter
   // exp_eligible_o. As in the checker, a wait is left out if the gate of the
   // frame's class closes, because the first beat then waits for the gate to
   // open again, or if preemption is inactive while a preemptable frame is on
-  // the wire, because the first beat then waits for that frame to end.
+  // the wire that started before the wait or while preemption was active,
+  // because the first beat then waits for that frame to end.
   logic wait_active_q;
   logic [WaitW-1:0] wait_q;
   logic shut_q;
@@ -357,22 +358,26 @@ module bj_fv_tx_adapter
   logic [WaitW-1:0] wait_cycles;
   bj_class_t exp_class;
   logic shut;
+  logic pre_inside_q;
 
   assign wait_active = wait_active_q || exp_eligible || exp_pending;
   assign wait_cycles = wait_active_q ? wait_q : '0;
   assign exp_class = start[SIDE_EXP] ? start_class[SIDE_EXP] : busy_class[SIDE_EXP];
   assign shut = (wait_active_q && shut_q) || !gate_open_i[exp_class]
-      || (!active_q && (open_frame_q[SIDE_PRE] || shown_q[SIDE_PRE]));
+      || (!active_q && (open_frame_q[SIDE_PRE] || shown_q[SIDE_PRE]) && !pre_inside_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_active_q <= 1'b0;
       wait_q <= '0;
       shut_q <= 1'b0;
+      pre_inside_q <= 1'b0;
     end else begin
       wait_active_q <= wait_active && !first_new[SIDE_EXP];
       wait_q <= wait_cycles == '1 ? wait_cycles : wait_cycles + 1'b1;
       shut_q <= shut;
+      if (first_new[SIDE_PRE]) pre_inside_q <= !active_q && wait_active;
+      else if (!wait_active_q) pre_inside_q <= 1'b0;
     end
   end
 
@@ -380,6 +385,9 @@ module bj_fv_tx_adapter
     if (rst_ni) begin
       assert (!(wait_active && !first_new[SIDE_EXP] && !shut) || wait_cycles < WaitW'(Bound));
       assert (!first_new[SIDE_EXP] || wait_active_q);
+      // A preemptable frame starts inside an express wait with preemption
+      // inactive only while the express frame's gate is closed
+      assert (!(wait_active_q && pre_inside_q) || shut_q);
     end
   end
 

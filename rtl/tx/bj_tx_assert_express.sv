@@ -58,8 +58,10 @@ module bj_tx_assert_express
   // cut-through frame is left out, because its first beat also waits for
   // the lead of its ingress, and so is a wait in which the gate of the frame's
   // class closed, because the first beat then waits for it to open again, or
-  // in which preemption was inactive with a preemptable frame on the wire,
-  // because the first beat then waits for its end.
+  // in which preemption was inactive with a preemptable frame on the wire
+  // that started before the wait or while preemption was active, because the
+  // first beat then waits for its end. A preemptable frame that starts inside
+  // the wait with preemption inactive is no excuse.
   logic wait_active_q;
   logic [WaitW-1:0] wait_q;
   logic wait_active;
@@ -68,6 +70,7 @@ module bj_tx_assert_express
   bj_class_t exp_class;
   logic shut_q;
   logic shut;
+  logic pre_inside_q;
 
   assign wait_active = wait_active_q || exp_eligible_i;
   assign wait_cycles = wait_active_q ? wait_q : '0;
@@ -75,17 +78,20 @@ module bj_tx_assert_express
       : side_desc_i[SIDE_EXP].cut;
   assign exp_class = start_i[SIDE_EXP] ? start_class_i[SIDE_EXP] : busy_class_i[SIDE_EXP];
   assign shut = (wait_active_q && shut_q) || !port_gate_i.open[exp_class]
-      || (!active_q && (open_frame_q[SIDE_PRE] || shown_q[SIDE_PRE]));
+      || (!active_q && (open_frame_q[SIDE_PRE] || shown_q[SIDE_PRE]) && !pre_inside_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_active_q <= 1'b0;
       wait_q <= '0;
       shut_q <= 1'b0;
+      pre_inside_q <= 1'b0;
     end else begin
       wait_active_q <= wait_active && !first_new[SIDE_EXP];
       wait_q <= wait_cycles == '1 ? wait_cycles : wait_cycles + 1'b1;
       shut_q <= shut;
+      if (first_new[SIDE_PRE]) pre_inside_q <= !active_q && wait_active;
+      else if (!wait_active_q) pre_inside_q <= 1'b0;
     end
   end
 

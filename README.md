@@ -333,7 +333,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   lines or more over those runs, 124 of 158 covergroup bins hit
   (`doc/verification.rst`). A full run takes well over an hour, so CI does
   not run `make coverage`.
-- Planted faults: 183 rows in `dv/mutants/mutants.tsv`, two waived.
+- Planted faults: 184 rows in `dv/mutants/mutants.tsv`, two waived.
   `make mutants` fails on a survivor, a row that does not build or a time-out.
   In the last full run, in `.ci/run` on commit e1bc246 (about 61 minutes in
   all on 8 cores), 170 rows were killed,
