@@ -1,8 +1,8 @@
 # Per-corner sign-off figures of one laid-out unit. Run by syn/pnr.sh inside
 # openroad; any missing input is an error. BJ_STAGE picks the database: final
-# (routed, with the extracted SPEF and the router's DRC report), or cts or
-# place for a run that has not finished routing, with wires estimated from
-# the placement and no DRC count.
+# (routed, with the extracted SPEF, the router's DRC report and a count of
+# unrouted nets), or cts or place for a run that has not finished routing,
+# with wires estimated from the placement and neither count.
 
 foreach var {BJ_UNIT BJ_RESULTS BJ_REPORTS BJ_PLATFORM WC_LIBS BC_LIBS} {
   if {![info exists ::env($var)] || $::env($var) eq ""} {
@@ -68,6 +68,18 @@ if {$stage eq "final"} {
 set_propagated_clock [all_clocks]
 
 set block [ord::get_db_block]
+
+# Unrouted nets: a signal net with two or more pins must carry a routed wire
+set unrouted -
+if {$stage eq "final"} {
+  set unrouted 0
+  foreach net [$block getNets] {
+    if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} { continue }
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} { continue }
+    if {[$net getWire] eq "NULL"} { incr unrouted }
+  }
+}
+
 set core [$block getCoreArea]
 set core_area [expr {[ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$core dy]]}]
 set cells 0
@@ -89,13 +101,13 @@ proc async_slack {corner delay} {
 }
 
 puts "stage $stage"
-puts "unit corner cells area_um2 util setup_wns setup_tns hold_wns hold_tns recovery_wns removal_wns drc skew"
+puts "unit corner cells area_um2 util setup_wns setup_tns hold_wns hold_tns recovery_wns removal_wns drc unrouted skew"
 foreach corner {WC BC} {
   sta::set_cmd_scene [sta::find_scene $corner]
-  puts [format "%s %s %d %.1f %.3f %.1f %.1f %.1f %.1f %s %s %s %.1f" $unit $corner $cells $cell_area \
+  puts [format "%s %s %d %.1f %.3f %.1f %.1f %.1f %.1f %s %s %s %s %.1f" $unit $corner $cells $cell_area \
     [expr {$cell_area / $core_area}] \
     [sta::worst_slack -corner $corner -max] [sta::total_negative_slack -corner $corner -max] \
     [sta::worst_slack -corner $corner -min] [sta::total_negative_slack -corner $corner -min] \
     [async_slack $corner max] [async_slack $corner min] \
-    $drc [sta::worst_clock_skew -setup]]
+    $drc $unrouted [sta::worst_clock_skew -setup]]
 }
