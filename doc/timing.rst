@@ -1660,31 +1660,75 @@ Netlist test
 ~~~~~~~~~~~~
 
 ``make netlist-test UNIT=<module>``, which ``make pnr`` runs after the
-layout, checks the synthesized netlist of the layout run
-(``1_2_yosys.v``) in two ways (``dv/netlist/run.sh``):
+layout, checks the synthesized netlist of the layout run (``1_2_yosys.v``)
+in two ways (``dv/netlist/run.sh``). The unit's line in
+``dv/netlist/units.txt`` names the top-level test and the control outputs
+that must leave reset known. A unit with a ``PORT`` parameter
+(``bj_rx_adapter`` and ``bj_tx_port``) is tested at the port given by
+``PORT`` in the environment, 0 by default, which also picks the flow's
+variant folder.
 
 1. Reset from X. Icarus simulates the netlist alone with the ASAP7 RVT cell
-   models, so every flop starts at X. The harness
-   ``dv/netlist/tb_net_<unit>.sv`` first checks that a registered control
-   output is still X, asserts ``rst_ni`` for 4 cycles, releases it between
-   clock edges and then runs 48 cycles, raising ``init_done_i`` and sending
-   one frame. Every control output must be 0 or 1 at every falling clock edge
-   from the first cycle in reset to the end, and the frame must come out.
+   models and our models of the memory macros, so every flop and macro
+   output starts at X. The management gearboxes have harnesses of their own
+   (``dv/netlist/tb_net_<unit>.sv``), which also send a frame. For every
+   other unit ``run.sh`` writes a harness into the work folder from the
+   netlist's port list. It holds every input but ``clk_i`` and ``rst_ni`` at
+   0 and ``rst_ni`` at X for two cycles, with the clock stopped, and then
+   requires at least one listed output to be X. It asserts ``rst_ni``,
+   checks the outputs half a cycle later before any clock edge, starts the
+   clock and runs 4 cycles in reset and 64 after the release. Every listed
+   output must be 0 or 1 at each of these checks, and the harness prints
+   ``PASS reset_<unit>``.
 2. One top-level test. Yosys reads the cells' Liberty functions, flattens
-   them into the unit and writes plain Verilog, which takes the place of the
-   unit's RTL file in the top-level testbench's file list. Verilator builds
-   the testbench with the flags of ``make test``, and the test named for the
-   unit in ``dv/netlist/units.txt`` runs at its seed and cycle budget from
+   them into the unit across the hierarchy that synthesis kept and writes
+   plain Verilog. The macros are read from their Liberty files as black
+   boxes and stay as instances, and any other cell left after flattening
+   fails the test. The gates take the place of the unit's RTL file in the
+   top-level testbench's file list, and ``dv/netlist/bj_net_macros.sv`` is
+   added. Verilator builds the testbench with the flags of ``make test``,
+   and the unit's test runs at its seed and cycle budget from
    ``dv/tests/tests.txt``. It must print ``PASS``.
 
-A unit can be tested this way when it is instantiated once in
-``bj_tsn_switch`` without parameter overrides, has a harness and a line in
-``units.txt``, and holds no memory macro, because the fakeram macros have no
-simulation model here. The testbench is built at full size only. Any other
-unit, and any reduced build, fails the test and so fails ``make pnr``. The
-top-level testbench is rebuilt only when the netlist, a source or the
-Verilator flags change, because a build takes about 12 minutes on a loaded
-machine.
+The clock is stopped while ``rst_ni`` is X because, with the inputs at 0,
+some units load known values into every flop at the first edge. The shaper
+clears its credit every cycle while it is disabled, so with a running clock
+its outputs are known before reset and the check fails for lack of an X.
+For the same reason its outputs are checked right after the reset edge and
+not only at the falling clock edges, where a flop that missed the reset has
+already been cleared through its data input.
+
+For a unit with ``PORT`` the work folder holds the gates as module
+``<unit>_net``, the RTL file with its module renamed ``<unit>_rtl``, and a
+wrapper ``<unit>`` with the RTL's parameter and port header. The wrapper
+instantiates the gates where ``PORT`` equals the laid-out port and the RTL
+everywhere else, and it stops the simulation at time 0 when a port's width
+differs from the netlist's. Files that bind an assertion module into the
+unit (``bj_tx_assert_lag.sv`` and ``bj_tx_assert_express.sv`` for
+``bj_tx_port``) are copied and bound to ``<unit>_rtl``. For any other unit
+the gates serve every instance, so the shaper's gates run in all nine
+transmit ports. A file that binds into such a unit cannot reach the gates'
+internals, and it is left out of the build with a message that names it.
+
+The memory models behave as the flop versions in ``bj_ram_sp.sv`` and
+``bj_ram_tp.sv``. The single-port macros (``fakeram7_2048x39``,
+``fakeram7_256x256``, ``fakeram7_64x256``) write when ``ce_in`` and
+``we_in`` are high, read into the output register when ``ce_in`` alone is
+high and hold the output otherwise. The register file
+(``fakeregfile_128x64``) writes the bits of ``wmask_in`` on ``wen_in`` and
+reads into its output register on ``ren_in``, returning the old word when
+both hit one address. The pins are those of the macros' Liberty files. The
+platform's Verilog models are not used. Its register file model has the
+pins of a single-port RAM, and its RAM models OR a write into the stored
+word, read on a write and drive X while ``ce_in`` is low.
+
+With ``REDUCED=1`` the testbench is built with ``BJ_REDUCED`` and the test
+is taken from ``dv/tests/tests_reduced.txt``. That file lists none of the
+tests below, so every reduced netlist test fails today with a message that
+names the missing test. The top-level testbench is rebuilt only when the
+netlist, a source or the Verilator flags change. A build with a netlist in
+it took 23 minutes (``bj_tx_cbs``, two jobs on a loaded machine) and 26 to
+47 minutes with one job (the gearboxes and ``bj_rx_adapter``).
 
 .. list-table::
    :header-rows: 1
@@ -1695,26 +1739,88 @@ machine.
      - Result
    * - ``bj_rx_gearbox``
      - ``mgmt_tready_o``, ``rx_valid_o`` (both sides)
-     - ``unicast_all`` (seed 5), in which the management port sends 24
-       frames through the gearbox
-     - Both pass (``make pnr UNIT=bj_rx_gearbox``), the top-level test
-       with 127,882 checks
+     - ``unicast_all``
+     - Both pass, the top-level test with 127,681 checks
    * - ``bj_tx_gearbox``
      - ``tx_ready_o`` (both sides), ``mgmt_tvalid_o``, ``mgmt_tlast_o``
-     - ``unicast_all`` (seed 5), in which every network port sends 3
-       frames through the gearbox to the management port
-     - Both pass (``make pnr UNIT=bj_tx_gearbox``), the top-level test
-       with 127,882 checks
+     - ``unicast_all``
+     - Both pass, the top-level test with 127,681 checks
+   * - ``bj_tx_cbs``
+     - ``credit_ok_o``, ``credit_o``
+     - ``cbs``
+     - Both pass. ``cbs`` gives 400,088 bits against 400,000 with 827,469
+       checks, the same rate as on the RTL
+   * - ``bj_rx_adapter``
+     - ``rx_ready_o``, ``alloc_ready_o``, ``wr_valid_o``, ``hdr_valid_o``,
+       ``end_valid_o``
+     - ``ct_order``, with cut-through from port 0 through its ring
+     - Both pass at port 0 with the three register file macros of the ring
+       in the gates, ``ct_order`` with 195,651 checks (one frame cut
+       through, 32 stored)
+   * - ``bj_tx_port``
+     - ``hold_req_o``, ``pop_o``, ``rd_valid_o``, ``tx_valid_o``,
+       ``exp_eligible_o``, ``ct_idle_o``
+     - ``unicast_all``
+     - Not run
+   * - ``bj_buffer_manager``
+     - ``init_done_o``, ``alloc_valid_o``, ``alloc_dry_o``, ``adm_ok_o``,
+       ``wr_ready_o``, ``rd_ready_o``, ``rd_rsp_valid_o``, ``disc_ready_o``
+     - ``adm_thresholds``
+     - Not run
+   * - ``bj_fwd_pipeline``
+     - ``init_done_o``, ``hdr_ready_o``, ``res_valid_o``, ``tbl_ready_o``,
+       ``tbl_rsp_valid_o``, ``psfp_look_valid_o``
+     - ``learn``
+     - Not run
+   * - ``bj_psfp``
+     - ``init_done_o``, ``pol_hold_o``, ``pol_valid_o``,
+       ``ct_filter_hold_o``, ``ct_gate_hold_o``, ``tbl_ready_o``,
+       ``tbl_rsp_valid_o``
+     - ``psfp_filter``
+     - Not run
+   * - ``bj_commit``
+     - ``retire_o``, ``enq_valid_o``, ``disc_valid_o``, ``pol_valid_o``,
+       ``learn_valid_o``, ``ct_late_o``
+     - ``ct_order``
+     - Not run
+   * - ``bj_queue_manager``
+     - ``init_done_o``, ``enq_ready_o``, ``enq_rsp_valid_o``,
+       ``link_done_o``, ``head_valid_o``
+     - ``queue_thresholds``
+     - Not run
+   * - ``bj_mgmt``
+     - ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_bvalid_o``,
+       ``s_axil_arready_o``, ``s_axil_rvalid_o``, ``irq_o``,
+       ``tbl_valid_o``, ``psfp_gap_o``
+     - ``regs``
+     - Not run
+   * - ``bj_time_gate``
+     - ``init_done_o``, ``tbl_ready_o``, ``tbl_rsp_valid_o``,
+       ``port_gate_o``, ``sgate_o``, ``evt_o``
+     - ``gate_accuracy``
+     - Not run
 
-The beat, data and sideband outputs of the gearboxes are qualified by their
-valid and are not checked from X. We checked by hand that both parts can
-fail on a faulted copy of a netlist. With the clear pin of the receive
-gearbox's ``out_valid_q`` flop tied high, its reset harness reports
+"Not run" means that the unit's netlist has not been synthesized for this
+test yet, so its outputs and test are chosen but unproven. The shaper's
+``credit_ok_o`` is 1 whenever ``enable_i`` is 0, so the credit itself is
+listed too. The gate states of ``bj_time_gate`` are checked whole, including
+each class's time to close. Data, beat and record outputs are qualified by
+their valids and are not checked, and neither are struct outputs with a
+valid inside (``ct_claim_o`` of commit, ``look_o`` of stream filtering).
+
+We checked by hand that the parts can fail on faulted copies of netlists.
+With the clear pin of the shaper's credit sign flop (``credit_o[39]``)
+tied high, the written harness reports ``credit_o`` unknown at the reset
+edge, and with that of the receive adapter's ``end_valid_o`` flop tied high
+it reports ``end_valid_o`` as ``0x``. In both cases the flop's data input is
+0 with the inputs at 0, so the falling-edge checks alone pass and only the
+check before the first clock edge fails. With the clear pin of the receive
+gearbox's ``out_valid_q`` flop tied high, its own harness reports
 ``rx_valid_o`` unknown in every reset cycle, and with that of the transmit
 gearbox's ``locked_q`` tied high, ``mgmt_tlast_o`` stays unknown and 18
-halves leave instead of 2. With bit 5 of the receive gearbox's output beat register
-inverted, ``unicast_all`` fails at its final check, with frames that never
-left egress 0.
+halves leave instead of 2. With bit 5 of the receive gearbox's output beat
+register inverted, ``unicast_all`` fails at its final check, with frames
+that never left egress 0.
 
 Receive adapter
 ~~~~~~~~~~~~~~~

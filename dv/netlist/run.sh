@@ -179,8 +179,9 @@ grep -v '^VCD\|\$finish' "$work/reset.log" | tail -20
 grep -qx "PASS reset_$unit" "$work/reset.log" || fail "reset check failed ($work/reset.log)"
 
 # Gates as plain Verilog for Verilator: Yosys reads the cells' Liberty
-# functions and flattens them into the unit. The memory macros stay black
-# boxes, to be replaced by our models.
+# functions and flattens them into the unit, across the hierarchy kept in
+# synthesis. The memory macros stay black boxes, to be replaced by our
+# models.
 gates_module=$unit
 [ "$port_unit" = 0 ] || gates_module=${unit}_net
 {
@@ -188,6 +189,7 @@ gates_module=$unit
   for lib in $libs; do echo "read_liberty -ignore_miss_func $lib"; done
   echo "read_verilog $netlist"
   echo "hierarchy -check -top $unit"
+  echo "setattr -mod -unset keep_hierarchy"
   echo "flatten"
   echo "opt_clean"
   echo "select -assert-none t:* t:\$* %d$(for macro in $macros; do printf ' t:%s %%d' "$macro"; done)"
