@@ -430,7 +430,7 @@ starts at ``cfg_i`` (the port's speed) and ends in the preemptable side's
 fetcher or editor.
 
 Gate engine after the restructuring
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth-unit UNIT=bj_time_gate`` finished for the first time on the
 restructured engine (commit 429bf68, one core at low priority beside a CI
@@ -1428,14 +1428,35 @@ each tile are used.
 Layout
 ------
 
-``make pnr UNIT=<module> [REDUCED=1]`` takes one unit through the stock
-OpenROAD flow on ASAP7 with ``syn/config.mk`` and ``syn/constraint.sdc``
-(the same clock and port delays as ``make synth``, with separate minimum and
-maximum delays on every port, ``rst_ni`` included), both corners
-(``CORNERS = WC BC``), the fakeram macros, floorplan, placement, clock tree
-and routing. The flow writes into ``build/pnr``. Then
-``syn/pnr_report.tcl`` reads the final database, its SDC and the extracted
-parasitics in OpenROAD and prints one line per corner with these columns:
+``make pnr`` lays out the switch unit by unit. Each unit of the switch top is
+taken on its own, at full size, through the stock OpenROAD flow on ASAP7
+with ``syn/config.mk`` and ``syn/constraint.sdc`` (the same clock and port
+delays as ``make synth``, with separate minimum and maximum delays on every
+port, ``rst_ni`` included), both corners (``CORNERS = WC BC``), the fakeram
+macros, floorplan, placement, clock tree and routing. The receive adapter and
+the transmit port are laid out twice, for network port 0 and for the
+management port 8, because ports 1 to 7 differ from port 0 only in a
+constant. The top's own logic outside the units (the two gearboxes, which
+are laid out as units, the AND of the units' init flags and the OR of the
+table responses) has no layout of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+   * - ``make pnr``
+     - Every unit of ``PNR_BLOCKS`` in ``syn/synth.mk``, ``PNR_JOBS`` at a
+       time (default 1), each with the netlist test; a log per unit in
+       ``build/pnr/logs`` and a table of pass or ``FAIL`` at the end
+   * - ``make pnr UNIT=<module> [PORT=<n>] [REDUCED=1]``
+     - One unit (or any module of the design), with its netlist test
+   * - ``make netlist-test UNIT=<module> [PORT=<n>]``
+     - The netlist test alone, on the netlist of an earlier layout
+
+The flow writes into ``build/pnr``. Then ``syn/pnr_report.tcl`` reads the
+final database, its SDC and the extracted parasitics in OpenROAD and prints
+one line per corner with these columns:
 
 .. list-table::
    :header-rows: 1
@@ -1454,147 +1475,144 @@ parasitics in OpenROAD and prints one line per corner with these columns:
      - Worst removal slack at an asynchronous clear pin
    * - ``drc``
      - Violations left by the detailed router
+   * - ``unrouted``
+     - Signal nets with two or more pins and no routed wire
    * - ``skew``
      - Worst setup clock skew
 
 The setup and hold columns cover every check, so they include recovery and
-removal. The target fails on a missing file, a line that does not parse, a
+removal. A unit fails on a missing file, a line that does not parse, a
 column that is not a number (a unit without any recovery check prints
-``none``), any negative slack or a DRC error. It also fails when the final
-SDC has an exception on ``rst_ni`` or lacks one of its two input delays.
-With ``PNR_STAGE=place`` or ``PNR_STAGE=cts``, ``syn/pnr.sh`` stops the flow
-after that step and reports it with wires estimated from the placement.
-Such a run prints the table and then fails, because it has no routed wires
-and no DRC count.
+``none``), any negative slack, a DRC error or an unrouted net. It also fails
+when the final SDC has an exception on ``rst_ni`` or lacks one of its two
+input delays. On the shaper's global-route database, which has no wires
+yet, the unrouted count is 15,689 of 15,689 nets, and on its routed database
+it is 0. With ``PNR_STAGE=place`` or ``PNR_STAGE=cts``, ``syn/pnr.sh`` stops
+the flow after that step and reports it with wires estimated from the
+placement. Such a run prints the table and then fails, because it has no
+routed wires and no DRC count.
 
 After the layout, ``make pnr`` runs the netlist test on the same run's
-synthesized netlist (``make netlist-test``, below). Either part failing fails
-the target.
+synthesized netlist (below). Either part failing fails the unit.
 
-Management receive gearbox
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+Detailed routing sets the size of a unit this machine can lay out. Its
+memory grows through the first routing pass with the unit's cells: 3.8 GB
+for the shaper (15,841 cells) and a peak of 16.3 GB for the receive adapter
+(55,247 cells after placement). Of the units in the list, only the
+gearboxes and the two receive adapters are under 60,000 cells. The others
+range from about 72,000 (forwarding) to about 960,000 cells (the gate
+engine) in synthesis, so on a machine of 24 GB their detailed routing is
+expected to run out of memory, and none of them has been laid out. The
+known issues in the README list the results.
 
-``bj_rx_gearbox`` was laid out with ``make pnr UNIT=bj_rx_gearbox`` at two
-cores. We chose it because it is one of the two smallest units of the switch
-top and still clears 47 of its 266 flops asynchronously, and because it is
-instantiated once without parameters, so its netlist can stand in for its
-RTL in the top-level testbench. Its layout peaked at 1.4 GB. The whole flow
-took 4 minutes and routed with no DRC error. The table below is the final
-report.
+Results
+~~~~~~~
+
+The table gives the slow corner (WC) of each unit that has been laid out,
+with TNS 0 at both corners wherever all slacks are positive. Every figure
+is from the current RTL and scripts unless the notes below say otherwise.
 
 .. list-table::
    :header-rows: 1
 
-   * - Corner
+   * - Unit
      - Cells
-     - Area (um2)
      - Setup WNS
      - Hold WNS
      - Recovery WNS
      - Removal WNS
-     - Skew
-   * - WC
-     - 1,835
-     - 232.2
-     - 1,289.8
-     - 60.9
-     - 2,264.9
-     - 60.9
-     - 10.2
-   * - BC
-     - 1,835
-     - 232.2
-     - 1,438.2
-     - 44.5
-     - 2,322.5
-     - 100.7
-     - 10.2
-
-TNS is 0 at both corners. The worst hold slack at the slow corner is the
-removal check. The worst recovery path runs from ``rst_ni`` through the
-input buffer and one buffer that placement added to a sideband flop, and
-arrives at 1,005 ps against a required time of 3,270 ps. The reset net is
-short, so removal has the least margin. At the slow corner the reset reaches
-the nearest clear pin at 235 ps through the input buffer alone, while that
-flop's clock arrives at 125 ps and needs 50 ps of removal time.
-
-``PNR_STAGE=place syn/pnr.sh bj_rx_gearbox`` and
-``PNR_STAGE=cts syn/pnr.sh bj_rx_gearbox`` report the same run after
-placement and after the clock tree:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Recovery WNS, WC
-     - Recovery WNS, BC
-     - Removal WNS, WC
-     - Removal WNS, BC
-   * - Placement (ideal clock)
-     - 2,137.8
-     - 2,253.1
-     - 198.7
-     - 171.6
-   * - Clock tree
-     - 2,263.4
-     - 2,321.8
-     - 62.0
-     - 99.4
-   * - Routed (``make pnr``)
-     - 2,264.9
-     - 2,322.5
-     - 60.9
-     - 100.7
-
-Removal loses 72 to 137 ps at the clock tree, because the tree delays the
-capture clock while the reset path stays as placed.
-
-Management transmit gearbox
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``bj_tx_gearbox`` has only three flops, all cleared by reset, but 642 pins
-on 659 cells. At 40 % utilization its die had too little edge for the pins
-(``PPL-0024``), so ``syn/config.mk`` gives it 25 %. ``make pnr
-UNIT=bj_tx_gearbox`` took 3 minutes, peaked at 1.2 GB, routed with no DRC
-error and passed the netlist test.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Corner
-     - Cells
-     - Area (um2)
-     - Setup WNS
-     - Hold WNS
-     - Recovery WNS
-     - Removal WNS
-     - Skew
-   * - WC
+     - DRC
+     - Unrouted
+     - Netlist test
+     - Result
+   * - ``bj_rx_gearbox``
+     - 3,439
+     - 1,282.2
+     - 56.6
+     - 2,122.2
+     - 58.7
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``bj_tx_gearbox``
      - 1,360
-     - 108.5
      - 1,030.8
      - 94.0
      - 2,392.3
      - 94.0
-     - 1.1
-   * - BC
-     - 1,360
-     - 108.5
-     - 1,305.1
-     - 57.4
-     - 2,369.2
-     - 120.1
-     - 1.1
+     - 0
+     - 0
+     - pass
+     - pass
+   * - ``bj_rx_adapter``, port 0
+     - 60,050
+     - -89.5
+     - 95.1
+     - 1,895.7
+     - 223.1
+     - 0
+     - 0
+     - pass
+     - FAIL (setup)
+   * - ``bj_rx_adapter``, port 8
+     - 47,150 in synthesis
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not run
+   * - ``bj_tx_cbs`` (part of ``bj_tx_port``, not in the list), laid out
+       before ``HOLD_SLACK_MARGIN`` was set
+     - 15,841
+     - 1,446.2
+     - 26.9
+     - 2,016.3
+     - 48.8
+     - 0
+     - 0
+     - pass
+     - pass
+
+The other units of ``make pnr`` (``bj_fwd_pipeline``, ``bj_commit``,
+``bj_queue_manager``, ``bj_tx_port`` for ports 0 and 8, ``bj_mgmt``,
+``bj_psfp``, ``bj_buffer_manager`` and ``bj_time_gate``) have not been laid
+out. At the fast corner (BC) every slack of these runs is larger than at
+the slow one except hold, which is 44.8 ps on the receive gearbox, 57.4 ps
+on the transmit gearbox, 58.6 ps on the shaper and 38.9 ps on the
+receive adapter.
+
+The two gearboxes were first laid out by ``make pnr
+PNR_BLOCKS="bj_rx_gearbox bj_tx_gearbox"`` on one core each, in 4 and
+3 minutes for the flow, and that run printed both as passing, layout and
+netlist test. After ``HOLD_SLACK_MARGIN`` was set (see the receive adapter
+below) both were laid out again from the clock tree on (``syn/pnr.sh``),
+which gives the figures above. Their synthesized netlists did not change,
+so the netlist tests were not run again. The receive gearbox's netlist test
+ran on the script before the written harness and the memory models were
+added, and it has its own harness, so its checks are the same. Its reset
+net is short, so removal has the least margin. The transmit gearbox has
+only three flops, all cleared by reset, but 642 pins on 659 cells. At 40 %
+utilization its die had too little edge for the pins (``PPL-0024``), so
+``syn/config.mk`` gives it 25 %.
 
 Shaper
 ~~~~~~
 
-The gearboxes' reset nets need at most one buffer, so we also laid out a block
-with a real reset tree: the credit-based shaper ``bj_tx_cbs`` (13,291 cells
-in synthesis, 976 of them flops that clear asynchronously), with
-``make pnr UNIT=bj_tx_cbs`` at two cores. The flow took 22 minutes, peaked at
-4.2 GB and routed with no DRC error. The target then failed at the netlist
-test, which the shaper does not have. The layout figures are:
+The gearboxes' reset nets need at most one buffer, so we also laid out a
+block with a real reset tree: the credit-based shaper ``bj_tx_cbs`` (13,291
+cells in synthesis, 976 of them flops that clear asynchronously), with
+``make pnr UNIT=bj_tx_cbs`` at two cores. The flow took 22 minutes, peaked
+at 4.2 GB and routed with no DRC error and no unrouted net. Its netlist test
+passes (table below). An earlier run of the same RTL gave the same figures
+to the last digit, and the step table comes from that run. Both runs were
+before ``HOLD_SLACK_MARGIN`` was set. The run after it was stopped in
+detailed routing, because the machine ran short of memory beside the
+receive adapter's layout, so the shaper has not been laid out with the
+present ``syn/config.mk``.
 
 .. list-table::
    :header-rows: 1
@@ -1800,8 +1818,12 @@ it took 23 minutes (``bj_tx_cbs``, two jobs on a loaded machine) and 26 to
      - ``gate_accuracy``
      - Not run
 
-"Not run" means that the unit's netlist has not been synthesized for this
-test yet, so its outputs and test are chosen but unproven. The shaper's
+The four passes were run with ``dv/netlist/run.sh`` as it stands. The
+gearbox and shaper netlists were synthesized for the test on their own and
+are byte for byte those of the layouts above, and the receive adapter's
+test read the netlist of its layout run. "Not run" means that the unit's
+netlist has not been synthesized for this test yet, so its outputs and test
+are chosen but unproven. The shaper's
 ``credit_ok_o`` is 1 whenever ``enable_i`` is 0, so the credit itself is
 listed too. The gate states of ``bj_time_gate`` are checked whole, including
 each class's time to close. Data, beat and record outputs are qualified by
@@ -1825,32 +1847,106 @@ that never left egress 0.
 Receive adapter
 ~~~~~~~~~~~~~~~
 
-``bj_rx_adapter`` (port 0, full size, 48,979 cells in synthesis) was started
-with ``NUM_CORES=4 make pnr UNIT=bj_rx_adapter`` on the RTL of commit
-caccf37 on a loaded machine, while ``rst_ni`` was still a false path. It
-went through floorplan, placement (global placement alone took 27 minutes),
-clock tree and global routing. The global route report at the slow corner
-gives:
+``bj_rx_adapter`` (port 0, full size, 49,258 cells in synthesis, three
+``fakeregfile_128x64`` tiles for the cut-through ring) is the largest unit
+laid out so far. Earlier runs of it stopped in detailed routing: one was
+stopped by hand at 10.5 GB, and two were stopped by the kernel for lack of
+memory at 15 GB and at 16.4 GB, each while other builds ran beside them.
+Detailed routing holds about 1.9 GB before its first pass and grows through
+that pass to its peak, so the unit needs the machine nearly to itself.
+
+The first complete run (``make pnr UNIT=bj_rx_adapter``, with detailed
+routing resumed on four cores and nothing else large running) took
+1 hour 57 minutes in detailed routing, peaked at 17.4 GB and routed
+57,507 cells with no DRC error. It failed on hold at the fast corner:
 
 .. list-table::
    :header-rows: 1
 
-   * - Stage
-     - Area (um2)
-     - Utilization
-     - Setup worst slack (ps)
-     - Setup TNS
-     - Setup skew (ps)
-   * - After global routing
-     - 8,317
-     - 43 %
-     - 205.7
+   * - Corner
+     - Setup WNS
+     - Hold WNS
+     - Hold TNS
+     - Recovery WNS
+     - Removal WNS
+     - Skew
+   * - WC
+     - 200.1
+     - 66.1
      - 0
-     - 42.2
+     - 2,038.2
+     - 101.8
+     - 47.2
+   * - BC
+     - 1,343.5
+     - -25.2
+     - -224.3
+     - 2,224.9
+     - 95.6
+     - 47.2
 
-Detailed routing had reached 20 % of its first pass with no violation when
-we stopped it, because it already held 10.5 GB and the machine was needed
-for the test suite, so this unit has no hold, recovery, removal, DRC or
-fast-corner figures. A second run with two cores reached detailed routing
-again and was stopped by the kernel at 15 GB while test builds ran beside
-it.
+Every failing path ends at a data pin (``wdata_in``) of a ring tile, which
+needs 50 ps of hold, from a flop next to it through an inverter and a
+buffer. The tile's clock arrives 55 ps after the flop's, so at the fast
+corner the data changes too soon. The clock tree step had repaired hold to
+a worst slack of 0.017 ps (3,682 hold buffers) with wires estimated from
+the placement, and the routed wires took these paths below zero. The
+platform's incremental repair after global routing is off in
+``syn/config.mk`` because it had stopped detailed routing (``DRT-9419``)
+after a far-missed clock. We therefore set ``HOLD_SLACK_MARGIN`` to 50 ps,
+so that the repair at the clock tree step leaves that much hold slack for
+the routed wires. This is a target of the repair only, and the sign-off
+report still checks hold against zero.
+
+The second run, with the margin, was laid out again from the clock tree on
+at eight cores. Hold repair placed 6,225 hold buffers instead of 3,682,
+detailed routing took 58 minutes and peaked at 19.1 GB, and the unit routed
+with no DRC error and no unrouted net. Hold now passes at both corners, but
+setup fails at the slow corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Cells
+     - Setup WNS
+     - Setup TNS
+     - Hold WNS
+     - Recovery WNS
+     - Removal WNS
+     - Skew
+   * - WC
+     - 60,050
+     - -89.5
+     - -4,839.6
+     - 95.1
+     - 1,895.7
+     - 223.1
+     - 43.3
+   * - BC
+     - 60,050
+     - 1,220.7
+     - 0
+     - 38.9
+     - 2,145.7
+     - 154.8
+     - 43.3
+
+The worst paths start at the beat input ``rx_beat_i`` (input delay
+781 ps) and end in the pending slot register of the cut-through ring
+(``u_pend.slot_q``). The worst one first passes 13 hold buffers on the input
+net (about 480 ps), then about 35 cells of the express context's logic,
+with six more hold buffers among them. The clock reaches the context's flops
+some 200 to 260 ps after the edge, while the inputs' minimum delay is
+156 ps, so every short path from an input needs hold buffers, and the
+margin adds 50 ps to each. The same input also feeds this long path, which
+had 200 ps of setup slack before the margin. A mend would take the beat into
+a flop before the frame logic, or split the short paths from the long one
+at the input, and both change the unit's RTL. Neither is done.
+
+Both attempts are misses, so the receive adapter is listed in the README's
+known issues with both figures: -25.2 ps of hold at the fast corner without
+the margin and -89.5 ps of setup at the slow corner with it. The netlist
+test passes on this unit's synthesized netlist, which the second run kept
+from the first.
+

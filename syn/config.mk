@@ -76,3 +76,9 @@ export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export MACRO_PLACE_HALO = 2 2
 export SKIP_INCREMENTAL_REPAIR ?= 1
+
+# Hold is repaired at the clock tree step, with wires estimated from the
+# placement. Routing then took a register file's data pins in the receive
+# adapter from met to 25 ps short at the fast corner, so the repair aims for
+# 50 ps of hold slack to leave room for the routed wires.
+export HOLD_SLACK_MARGIN ?= 50

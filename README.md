@@ -103,9 +103,13 @@ builds, `make elab` has Yosys read the whole design and check for latches,
 loops and bad drivers, `make formal` runs the SymbiYosys proofs of
 `dv/formal`, `make test` builds and runs every unit testbench and top-level
 test with assertions on and random initial state, and `make mutants` runs the
-planted faults of `dv/mutants`. `make synth` synthesizes the whole switch,
-`make pnr UNIT=<module>` lays out one unit and runs the netlist test on its
-synthesized netlist (`doc/timing.rst`), and
+planted faults of `dv/mutants`. `make synth` synthesizes the whole switch.
+`make pnr` lays out the switch unit by unit: each unit of the switch top at
+full size on its own (the receive adapter and transmit port for port 0 and
+for the management port 8), each followed by the netlist test on its
+synthesized netlist, with a table of results at the end. `make pnr
+UNIT=<module> [PORT=<n>]` does the same for one module (`doc/timing.rst`,
+"Layout"), and
 `make boundary` checks that every signal between units leaves or enters a
 flop. `make coverage`
 builds the suite again with line coverage and the testbench's covergroups,
@@ -162,14 +166,12 @@ with burst reads (140 ps, commit 994e03d), and the receive adapter (991 ps)
 did on earlier RTL (`make synth-unit`). The queue manager now takes an
 accepted copy into its counts one cycle late, which took it from 712 ps short
 to 825 ps of slack. The whole switch was linked by `make synth` but not timed.
-`make pnr UNIT=bj_rx_gearbox` routed the management receive gearbox with no
-DRC error and no negative setup, hold, recovery or removal slack at either
-corner (least slack: removal, 60.9 ps at the slow corner), and its netlist
-passed the netlist test, as did the transmit gearbox (`make pnr
-UNIT=bj_tx_gearbox`). `make pnr UNIT=bj_tx_cbs` routed the shaper, whose 976
-reset flops need a reset tree, with no DRC error and 2,016.3 ps of recovery
-and 48.8 ps of removal slack at the slow corner, and then failed because the
-shaper has no netlist test.
+`make pnr` (`doc/timing.rst`, "Layout") has routed the two management
+gearboxes and, outside its list, the shaper, each with no DRC error, no
+unrouted net and no negative setup, hold, recovery or removal slack at
+either corner, and their netlists pass the netlist test. The receive
+adapter of port 0 routed with no DRC error but misses timing (see the known
+issues).
 
 ## Layout
 
@@ -288,23 +290,38 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   filtering (`pol_req_i` to `pol_hold_o`), and the top level holds the
   management gearboxes, the AND of the units' init flags and the OR of the
   table responses.
-- Layout: with the reset timed, three small blocks have been routed to the
-  end, the management gearboxes (`bj_rx_gearbox` and `bj_tx_gearbox`, 1,835
-  and 1,360 cells) and the shaper (`bj_tx_cbs`, 15,841 cells). No large unit
-  has. `make pnr UNIT=bj_rx_adapter` went through placement, clock tree and
-  global routing with 205.7 ps of setup slack at the slow corner while
-  `rst_ni` was still a false path, and detailed routing was not finished. A
-  second run with two cores on the same unit's RTL reached detailed routing
-  again and was stopped by the kernel for lack of memory, at 15 GB, during
-  its first iteration, while test builds ran beside it.
-- Netlist test: `make pnr` runs it, and it is built for the two management
-  gearboxes at full size only (`dv/netlist/units.txt`). For every other
-  unit, and for any `REDUCED=1` build, `make pnr` fails at the netlist test,
-  because no other unit has a reset harness or a line in that file and the
-  top-level testbench is built at full size. The receive adapters and
-  transmit ports are instantiated nine times with a `PORT` parameter, and a
-  unit whose RAMs map to fakeram macros would also need models of those
-  macros under `dv/netlist/`.
+- Layout: `make pnr` does not pass. It lays out every unit of the switch
+  top on its own at full size (`doc/timing.rst`, "Layout"), and of its 13
+  layouts only the two management gearboxes have been run to a pass
+  (`bj_rx_gearbox`, 3,439 cells, least slack 44.8 ps of hold at the fast
+  corner; `bj_tx_gearbox`, 1,360 cells). The receive
+  adapter of port 0 (`make pnr UNIT=bj_rx_adapter`, 60,050 cells) routes
+  with no DRC error and no unrouted net and passes its netlist test, but
+  misses timing after two attempts. Without a hold margin it failed hold at
+  the fast corner by 25.2 ps (TNS -224.3) at the data pins of its
+  cut-through ring's register file, and with `HOLD_SLACK_MARGIN` at 50 ps
+  hold passes and setup fails at the slow corner by 89.5 ps (TNS
+  -4,839.6), on paths from the beat input through 13 hold buffers and the
+  express context's logic into the cut-through ring's pending slots
+  (`doc/timing.rst`, "Receive adapter"). The shaper (`bj_tx_cbs`, not in the list)
+  passed before that margin was set and has not been laid out since. The
+  receive adapter of port 8 (47,150 cells in synthesis) was not laid out for lack of
+  time. The other ten layouts (forwarding, commit, queue manager, transmit
+  port for ports 0 and 8, management, stream filtering, buffer manager and
+  gate engine, about 72,000 to 960,000 cells in synthesis) have not been
+  run. Detailed routing grows to about 17 GB for 57,500 cells, so on a
+  machine of 24 GB these units are expected to run out of memory whole, and
+  laying them out would need sub-units or a larger machine. The top's own
+  logic outside the units (the AND of the init flags and the OR of the table
+  responses) has no layout of its own.
+- Netlist test: every unit of `make pnr` has one (`dv/netlist/units.txt`),
+  with a reset harness written from the netlist's ports for units without
+  one of their own and models of the memory macros. It has passed on the
+  two gearboxes, the shaper and the receive adapter of port 0, and the
+  other units' lines (outputs and test) are chosen but unproven. A
+  `REDUCED=1` netlist test fails, because `dv/tests/tests_reduced.txt`
+  holds none of the listed tests. Assertion modules bound into a unit
+  whose RTL the gates replace are left out of that build.
 - Proofs: `make formal` proves the queue manager's answers, tail drops and
   frame counts, selection across sides, length-aware gating, the header
   arbiter's express bound of 13 cycles, the bank wheel (`bank_wheel`: every
