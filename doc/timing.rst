@@ -1497,13 +1497,13 @@ synthesized netlist (below). Either part failing fails the unit.
 
 Detailed routing sets the size of a unit this machine can lay out. Its
 memory grows through the first routing pass with the unit's cells: 3.8 GB
-for the shaper (15,841 cells) and a peak of 16.3 GB for the receive adapter
-(55,247 cells after placement). Of the units in the list, only the
-gearboxes and the two receive adapters are under 60,000 cells. The others
-range from about 72,000 (forwarding) to about 960,000 cells (the gate
-engine) in synthesis, so on a machine of 24 GB their detailed routing is
-expected to run out of memory, and none of them has been laid out. The
-known issues in the README list the results.
+for the shaper (15,841 cells), and peaks of 17.4 GB on four threads and
+19.1 GB on eight for the receive adapter (57,507 and 60,050 cells). Of the
+units in the list, only the gearboxes and the two receive adapters are
+under 60,000 cells in synthesis. The others range from about 72,000
+(forwarding) to about 960,000 cells (the gate engine), so on a machine of
+24 GB their detailed routing is expected to run out of memory, and none of
+them has been laid out. The known issues in the README list the results.
 
 Results
 ~~~~~~~

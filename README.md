@@ -167,9 +167,10 @@ did on earlier RTL (`make synth-unit`). The queue manager now takes an
 accepted copy into its counts one cycle late, which took it from 712 ps short
 to 825 ps of slack. The whole switch was linked by `make synth` but not timed.
 `make pnr` (`doc/timing.rst`, "Layout") has routed the two management
-gearboxes and, outside its list, the shaper, each with no DRC error, no
-unrouted net and no negative setup, hold, recovery or removal slack at
-either corner, and their netlists pass the netlist test. The receive
+gearboxes and, outside its list and before the hold margin was set, the
+shaper, each with no DRC error, no unrouted net and no negative setup,
+hold, recovery or removal slack at either corner, and their netlists pass
+the netlist test. The receive
 adapter of port 0 routed with no DRC error but misses timing (see the known
 issues).
 
@@ -294,26 +295,26 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
   top on its own at full size (`doc/timing.rst`, "Layout"), and of its 13
   layouts only the two management gearboxes have been run to a pass
   (`bj_rx_gearbox`, 3,439 cells, least slack 44.8 ps of hold at the fast
-  corner; `bj_tx_gearbox`, 1,360 cells). The receive
-  adapter of port 0 (`make pnr UNIT=bj_rx_adapter`, 60,050 cells) routes
-  with no DRC error and no unrouted net and passes its netlist test, but
-  misses timing after two attempts. Without a hold margin it failed hold at
-  the fast corner by 25.2 ps (TNS -224.3) at the data pins of its
-  cut-through ring's register file, and with `HOLD_SLACK_MARGIN` at 50 ps
-  hold passes and setup fails at the slow corner by 89.5 ps (TNS
-  -4,839.6), on paths from the beat input through 13 hold buffers and the
-  express context's logic into the cut-through ring's pending slots
-  (`doc/timing.rst`, "Receive adapter"). The shaper (`bj_tx_cbs`, not in the list)
-  passed before that margin was set and has not been laid out since. The
-  receive adapter of port 8 (47,150 cells in synthesis) was not laid out for lack of
-  time. The other ten layouts (forwarding, commit, queue manager, transmit
-  port for ports 0 and 8, management, stream filtering, buffer manager and
-  gate engine, about 72,000 to 960,000 cells in synthesis) have not been
-  run. Detailed routing grows to about 17 GB for 57,500 cells, so on a
-  machine of 24 GB these units are expected to run out of memory whole, and
-  laying them out would need sub-units or a larger machine. The top's own
-  logic outside the units (the AND of the init flags and the OR of the table
-  responses) has no layout of its own.
+  corner; `bj_tx_gearbox`, 1,360 cells). The receive adapter of port 0
+  (`make pnr UNIT=bj_rx_adapter`, 60,050 cells) routes with no DRC error
+  and no unrouted net and passes its netlist test, but misses timing after
+  two attempts. Without a hold margin it failed hold at the fast corner by
+  25.2 ps (TNS -224.3) at the data pins of its cut-through ring's register
+  file. With `HOLD_SLACK_MARGIN` at 50 ps hold passes, and setup fails at
+  the slow corner by 89.5 ps (TNS -4,839.6) on paths from the beat input
+  through 13 hold buffers and the express context's logic into the
+  cut-through ring's pending slots (`doc/timing.rst`, "Receive adapter").
+  The shaper (`bj_tx_cbs`, not in the list) passed before that margin was
+  set and has not been laid out since. The receive adapter of port 8
+  (47,150 cells in synthesis) was not laid out for lack of time. The other
+  ten layouts (forwarding, commit, queue manager, transmit port for ports 0
+  and 8, management, stream filtering, buffer manager and gate engine,
+  about 72,000 to 960,000 cells in synthesis) have not been run. Detailed
+  routing of the receive adapter peaked at 17.4 GB on four threads and
+  19.1 GB on eight, so on a machine of 24 GB these units are expected to
+  run out of memory whole, and laying them out would need sub-units or a
+  larger machine. The top's own logic outside the units (the AND of the
+  init flags and the OR of the table responses) has no layout of its own.
 - Netlist test: every unit of `make pnr` has one (`dv/netlist/units.txt`),
   with a reset harness written from the netlist's ports for units without
   one of their own and models of the memory macros. It has passed on the
