@@ -1580,10 +1580,10 @@ is from the current RTL and scripts unless the notes below say otherwise.
 The other units of ``make pnr`` (``bj_fwd_pipeline``, ``bj_commit``,
 ``bj_queue_manager``, ``bj_tx_port`` for ports 0 and 8, ``bj_mgmt``,
 ``bj_psfp``, ``bj_buffer_manager`` and ``bj_time_gate``) have not been laid
-out. At the fast corner (BC) every slack of these runs is larger than at
-the slow one except hold, which is 44.8 ps on the receive gearbox, 57.4 ps
-on the transmit gearbox, 58.6 ps on the shaper and 38.9 ps on the
-receive adapter.
+out. At the fast corner (BC) hold is 44.8 ps on the receive gearbox,
+57.4 ps on the transmit gearbox, 58.6 ps on the shaper and 38.9 ps on the
+receive adapter, the receive adapter's removal is 154.8 ps, and every other
+slack is larger than at the slow corner.
 
 The two gearboxes were first laid out by ``make pnr
 PNR_BLOCKS="bj_rx_gearbox bj_tx_gearbox"`` on one core each, in 4 and
@@ -1593,8 +1593,8 @@ below) both were laid out again from the clock tree on (``syn/pnr.sh``),
 which gives the figures above. Their synthesized netlists did not change,
 so the netlist tests were not run again. The receive gearbox's netlist test
 ran on the script before the written harness and the memory models were
-added, and it has its own harness, so its checks are the same. Its reset
-net is short, so removal has the least margin. The transmit gearbox has
+added, and it has its own harness, so its checks are the same. The
+transmit gearbox has
 only three flops, all cleared by reset, but 642 pins on 659 cells. At 40 %
 utilization its die had too little edge for the pins (``PPL-0024``), so
 ``syn/config.mk`` gives it 25 %.
