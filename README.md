@@ -354,7 +354,7 @@ register header is `sw/bj_regs.h`. The documents are in `doc/`, starting with
 - Planted faults: 184 rows in `dv/mutants/mutants.tsv`, two waived.
   `make mutants` fails on a survivor, a row that does not build or a time-out.
   In the last full run, in `.ci/run` on commit 70c1bb7 (86 minutes in all
-  on 8 cores, against the aim of about 75), 181 rows were killed,
+  on 8 cores), 181 rows were killed,
   M47 is proved equivalent, and M256 and M265 survived and are waived with
   their reasons in `dv/mutants/waivers.txt`. M256 stops the count-down of a
   far change time's laps, which `tb_gate_dense` does not see. M265 starts a
