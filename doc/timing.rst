@@ -1594,10 +1594,9 @@ which gives the figures above. Their synthesized netlists did not change,
 so the netlist tests were not run again. The receive gearbox's netlist test
 ran on the script before the written harness and the memory models were
 added, and it has its own harness, so its checks are the same. The
-transmit gearbox has
-only three flops, all cleared by reset, but 642 pins on 659 cells. At 40 %
-utilization its die had too little edge for the pins (``PPL-0024``), so
-``syn/config.mk`` gives it 25 %.
+transmit gearbox has only three flops, all cleared by reset, but 642 pins
+on 659 cells. At 40 % utilization its die had too little edge for the pins
+(``PPL-0024``), so ``syn/config.mk`` gives it 25 %.
 
 Shaper
 ~~~~~~
@@ -1885,9 +1884,9 @@ routing resumed on four cores and nothing else large running) took
      - 95.6
      - 47.2
 
-Every failing path ends at a data pin (``wdata_in``) of a ring tile, which
-needs 50 ps of hold, from a flop next to it through an inverter and a
-buffer. The tile's clock arrives 55 ps after the flop's, so at the fast
+The twelve worst failing paths, the only ones read, end at data pins
+(``wdata_in``) of a ring tile, which needs 50 ps of hold. The worst comes
+from a flop next to the tile through an inverter and a buffer. The tile's clock arrives 55 ps after the flop's, so at the fast
 corner the data changes too soon. The clock tree step had repaired hold to
 a worst slack of 0.017 ps (3,682 hold buffers) with wires estimated from
 the placement, and the routed wires took these paths below zero. The

@@ -170,9 +170,8 @@ to 825 ps of slack. The whole switch was linked by `make synth` but not timed.
 gearboxes and, outside its list and before the hold margin was set, the
 shaper, each with no DRC error, no unrouted net and no negative setup,
 hold, recovery or removal slack at either corner, and their netlists pass
-the netlist test. The receive
-adapter of port 0 routed with no DRC error but misses timing (see the known
-issues).
+the netlist test. The receive adapter of port 0 routed with no DRC error
+but misses timing (see the known issues).
 
 ## Layout
 
